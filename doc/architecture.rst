@@ -1,0 +1,93 @@
+Rillet-L2 architecture
+======================
+
+Rillet-L2 sits between four compute units and three AXI managers. Each compute
+unit has its own L1 tile (``rl_l1``), a 32 KiB sectored write-through cache that
+will also hold the CU's scope engine. The four tiles reach four L2 banks
+(``rl_l2_bank``) through one crossbar (``rl_xbar``). A bank contains its tag
+pipeline (``rl_l2_pipe``) and its miss handling (``rl_l2_mshr``), and will
+contain the atomic ALU. Banks 0 and 1 share DRAM port 0 through one
+``rl_mem_mux``, and banks 2 and 3 share DRAM port 1.
+
+::
+
+   CU0..CU3 request / response
+         |
+   [rl_l1] x4             one tile per CU (scope engine to come)
+         |  64 B beats        ^ 64 B beats
+   [rl_xbar: 16 request VOQs | 16 response queues]
+         |
+   [rl_l2_bank] x4 = rl_l2_pipe + rl_l2_mshr
+         |
+   [rl_mem_mux] x2 --- AXI DRAM port 0, 1
+
+The ports and the memory model are specified in the interface specification.
+Each unit has a design note of its own: the L1 tile, the crossbar, the L2
+pipeline and the L2 miss handling. This page covers what ties them together
+and the rules that the units still to be built must follow.
+
+Transfers between units
+-----------------------
+
+The tiles and banks exchange 64 B beats. A crossbar request beat carries an
+identifier (warp, tag, and for L1 fetches the L1 MSHR index), the opcode and
+atomic fields, scope, semantic, line address, sector mask, half, last, byte
+mask and data. Responses carry the same identifier back, with the opcode, the
+destination tile, half, error, last and data. All of these types live in
+``rl_pkg``, together with the bank hash.
+
+Flow control is arranged so that responses never wait on requests. A tile
+pushes into a per-bank virtual output queue only while it has room. A bank
+reserves room in the crossbar's response queue toward a tile before it issues
+a request into its pipeline, and it gets its credit back when the beat leaves
+that queue. The crossbar does not grant a source toward which its bank has no
+room, so a bank never stalls on a response. Each tile can hold its response
+input for a bounded time only (its fill holding buffer and one cycle of a
+fence completion), so the response network always drains.
+
+Reset and initialization
+------------------------
+
+Reset is synchronous and active low, and every unit is reset together. Each
+bank walks its 64 sets after reset to clear the tag state. The top ANDs the
+banks' ``o_init_done`` and the tiles keep ``o_cu_req_ready`` low until then,
+so no request enters before the L2 can take it.
+
+Units still to be built
+-----------------------
+
+The rules below are fixed now, so that the tests can be planned, and they
+settle cases that the plan left open.
+
+Scope engine
+   Every release waits for the acknowledgments of its warp's older stores and
+   atomics and for the grants of its warp's older loads, whatever its scope.
+   A workgroup release that completed at once would break a chain in which
+   another warp of the same CU acquires at workgroup scope and then releases
+   at device scope, because the second release has nothing of its own to wait
+   for. The per-warp, per-bank record of the last load's queue position is
+   replaced only by a younger position, because a load that merges into an
+   older L1 MSHR is ordered with that older request and must not hide a
+   younger load of the same warp still queued. The record is cleared once its
+   position is granted, so a wrapped counter cannot make an old load look
+   pending. A system-scope acquire first advances the generation in all four
+   banks, then clears the L1 valid bits and makes every pending L1 MSHR
+   stale, and only then responds. Clearing the L1 first would let another
+   warp refill it from an old-generation L2 line while the advance waits.
+
+Atomic unit
+   An atomic takes its operand from an older atomic in P4 or P5 only when both
+   name the same word with the same size. Any other atomic to a sector that
+   has an older atomic in flight is a conflict and replays, because the
+   one-word forwarding loop holds only the word it computed, and the array
+   cannot be read while the older atomic writes it.
+
+System scope and host window
+   A generation value is reused only after a complete sweep that started after
+   the value retired, and after the last MSHR or pipeline request that held it
+   has finished installing. A fill that installs an old generation behind a
+   finished sweep would otherwise become current again when the counter wraps
+   round to its value. While a write to the window enable waits, the banks
+   hold back new window fetches and write-throughs, so the write completes
+   once the transactions already outstanding finish. The held requests then
+   decode their addresses again.

@@ -1,0 +1,116 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work
+started, by working concrete cases through it: operations that meet on the
+same state, full queues, and errors and resets in mid-operation. Each fault
+below was shown with a failing case, and the plan was fixed before the RTL was
+written. A second reading of the plan produced the cases in the second table.
+The last column names the test or run that covers each fix. A covering test
+that belongs to a unit not yet built is marked as planned.
+
+Findings on the first plan
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Eight warps merge a workgroup load of line X into one L1 MSHR, their
+       own stores make it stale, a new load allocates a second MSHR in the
+       same way, and its fill overwrites the way before the first MSHR's
+       replays read it. The replays return data newer than their own stores.
+     - data corruption
+     - Stores only invalidate the L1. An MSHR keeps its way and sectors until
+       its last replay, and a younger MSHR for the same line holds its fill in
+       a one-line buffer until the older one retires.
+     - ``test_dr01_stale_mshr_replay``
+   * - 2
+     - A merged miss whose L2 fetch gets SLVERR is installed valid, and its
+       replays and later hits return garbage without the error bit.
+     - data corruption
+     - Error beats never install. The MSHR keeps a per-sector error flag that
+       its replays copy.
+     - ``test_dr02_fill_error_not_installed``
+   * - 3
+     - A data store is stuck in a full bank queue, a release fence lets a
+       younger relaxed flag store pass, and a consumer that acquires the flag
+       reads old data. A second fence flips back into the busy epoch.
+     - ordering violation
+     - Every fence blocks its warp until its response. The epoch flips only
+       into a zero counter (assertion). Store-release stays non-blocking.
+     - planned with the scope engine
+   * - 4
+     - A release fence waited for an older load's miss data (about 215 cycles
+       after its last store acknowledgment), and crossbar responses outranked
+       fence completions.
+     - target miss
+     - The per-warp counters count stores and atomics only. Loads order a
+       release by crossbar grant. Fence completions have fixed priority at the
+       CU port.
+     - planned with the scope engine
+   * - 5
+     - An atomic forwarded from a stale held sector and lost an acknowledged
+       store, and the line hazard made same-sector atomics replay (about 0.17
+       atomics a cycle).
+     - data corruption, target miss
+     - Forward only from an atomic in P4 or P5 of the same sector, otherwise
+       read the array. Same-sector atomics are exempt from the line hazard.
+     - planned with the atomic unit
+   * - 6
+     - The FP32 forwarding loop took about 4.9 ns against 3.125 ns.
+     - timing
+     - One-word loop register, dual-path FP32 adder with compound rounding,
+       merge after the loop. The ALU is synthesized alone first.
+     - planned with the atomic unit
+   * - 7
+     - The scrubber used only idle slots, so a bank kept busy by spinning
+       atomics hung the generation advance after 15 system acquires.
+     - hang
+     - The scrubber takes priority at P0 while an advance waits for it.
+     - planned with the system-scope unit
+   * - 8
+     - A store hits way 15 of a set whose other ways are pinned, and a miss
+       one cycle behind reads stale clean state, takes way 15 as a clean
+       victim and reallocates it. The store then writes into the new line.
+     - data corruption
+     - P2 never chooses a victim used by an older request in P2 to P5.
+       Same-set state writes are bypassed to P2. The miss replays if no way
+       is left.
+     - ``test_dr08_victim_in_use``
+   * - 9
+     - A refetch after a generation change merged only into invalid bytes, so
+       old-generation bytes survived and were stamped with the new generation.
+     - data corruption
+     - A lookup that finds an older-generation window line clears the whole
+       line first.
+     - planned with the system-scope unit
+   * - 10
+     - After the host window moved, a line cached under the old mapping hit
+       as DRAM data, and its write-back copied host data into DRAM.
+     - data corruption
+     - A window bit per line, set at allocation. A lookup whose decode differs
+       evicts the line. A write to the window enable waits for outstanding
+       window traffic.
+     - planned with the system-scope unit
+   * - 11
+     - The replay queue, where every load miss waits, was unsized. A 16-entry
+       queue gives 48% port busy in the streaming case.
+     - target miss, area
+     - At least 48 descriptors a bank, and store and atomic payloads in a
+       separate small buffer.
+     - ``test_dr11_streaming_misses``
+   * - 12
+     - One-sector loads cannot reach the hit-bandwidth figure, because one
+       lookup a cycle per bank gives 128 B a cycle.
+     - target definition
+     - The target test issues four-sector loads to resident lines and counts
+       requested bytes. The interface specification states the one-sector
+       limit.
+     - ``test_target_hit_bandwidth``

@@ -1,0 +1,406 @@
+Rillet-L2 interface specification
+=================================
+
+Rillet-L2 connects four compute units (CUs) to two DRAM ports and one host
+port. Each CU talks to its own L1 tile over a valid/ready request channel and a
+valid-only response channel. The L1 tiles reach four L2 banks through a
+crossbar, and each pair of banks shares one AXI4 DRAM manager port. A host
+manager port and an APB register port complete the block. This document gives
+everything that can be seen at the ports, and it is the specification the
+testbench and its reference model are written from.
+
+There is one clock (``i_clk``, 320 MHz) and one synchronous, active-low reset
+(``i_rst_n``). All ports are sampled on the rising edge.
+
+Top-level ports
+---------------
+
+Per-CU signals are packed arrays indexed by CU number (``[N_CU-1:0]`` outer
+dimension, four CUs). DRAM signals are indexed by port number (two ports).
+
+.. list-table:: Compute-unit request (per CU)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``i_cu_req_valid``
+     - 1
+     - A request beat is presented
+   * - ``o_cu_req_ready``
+     - 1
+     - The beat is accepted in a cycle where valid and ready are both high
+   * - ``i_cu_req_warp``
+     - 6
+     - Warp, 0 to 47
+   * - ``i_cu_req_tag``
+     - 8
+     - Opaque tag, returned in the response
+   * - ``i_cu_req_op``
+     - 3
+     - 0 load, 1 store, 2 atomic, 3 fence, 4 to 7 reserved
+   * - ``i_cu_req_aop``
+     - 4
+     - Atomic operation (table below), ignored for other opcodes
+   * - ``i_cu_req_asize``
+     - 1
+     - Atomic size, 0 for 32 bits, 1 for 64 bits
+   * - ``i_cu_req_scope``
+     - 2
+     - 0 workgroup, 1 device, 2 system, 3 reserved
+   * - ``i_cu_req_sem``
+     - 2
+     - 0 relaxed, 1 acquire, 2 release, 3 acq_rel
+   * - ``i_cu_req_addr``
+     - 40
+     - Physical address; bits 6 to 0 are ignored, so this names a 128 B line
+   * - ``i_cu_req_sectors``
+     - 4
+     - Sector mask, bit n for bytes 32n to 32n+31 of the line
+   * - ``i_cu_req_half``
+     - 1
+     - Half-line of this beat (0 for sectors 0 and 1, 1 for sectors 2 and 3)
+   * - ``i_cu_req_last``
+     - 1
+     - Last beat of the request
+   * - ``i_cu_req_be``
+     - 64
+     - Byte mask of this beat, bit n for byte n of the half-line
+   * - ``i_cu_req_data``
+     - 512
+     - Data of this beat, byte n in bits 8n+7 to 8n
+
+.. list-table:: Compute-unit response (per CU)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``o_cu_rsp_valid``
+     - 1
+     - A response beat is present; there is no ready
+   * - ``o_cu_rsp_warp``
+     - 6
+     - Warp of the request
+   * - ``o_cu_rsp_tag``
+     - 8
+     - Tag of the request
+   * - ``o_cu_rsp_half``
+     - 1
+     - Half-line this beat carries
+   * - ``o_cu_rsp_err``
+     - 1
+     - The request failed (see Errors)
+   * - ``o_cu_rsp_last``
+     - 1
+     - Last beat of the response
+   * - ``o_cu_rsp_data``
+     - 512
+     - Data, byte n of the half-line in bits 8n+7 to 8n
+
+The DRAM ports (``o_dram_*``/``i_dram_*``, two of each) and the host port
+(``o_host_*``/``i_host_*``) are AXI4 managers with 40-bit addresses and 256-bit
+data, named after the AXI signals (``o_dram_arvalid``, ``i_dram_rdata`` and so
+on). The DRAM ports have 6-bit IDs and the host port 7-bit IDs. AxLOCK is 0,
+AxCACHE is ``0011``, AxPROT and AxQOS are 0. There are no user or region
+signals.
+
+The APB port is APB4 with a 12-bit address and 32-bit data
+(``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``, ``i_apb_paddr``,
+``i_apb_pwdata``, ``i_apb_pstrb``, ``i_apb_pprot``, ``o_apb_prdata``,
+``o_apb_pready``, ``o_apb_pslverr``). ``o_irq`` is level sensitive.
+
+Addresses
+---------
+
+A line is 128 B and holds four 32 B sectors. The line address is
+``LA = addr[39:7]``, 33 bits. The L2 bank of a line is
+
+``bank = LA[1:0] ^ LA[3:2] ^ LA[5:4] ^ ... ^ LA[31:30] ^ {1'b0, LA[32]}``
+
+so consecutive lines rotate over all four banks, and a power-of-two stride of
+four or more lines does not pile onto one bank. Banks 0 and 1 use DRAM port 0,
+banks 2 and 3 use DRAM port 1. Inside a bank the set is ``LA[7:2]`` (64 sets,
+16 ways) and the tag ``LA[32:8]``. The L1 set is ``LA[5:0]`` (64 sets, 4 ways).
+
+For example, address ``0x00_0000_0180`` has ``LA = 3`` and goes to bank 3, on
+DRAM port 1. Address ``0x00_0000_0380`` has ``LA = 7``, so
+``bank = 3 ^ 1 = 2``.
+
+Requests
+--------
+
+A request is one or more beats. Every beat of a request carries the same warp,
+tag, opcode, atomic fields, scope, semantic, address and sector mask. The CU
+keeps a beat stable from the cycle it raises valid until the beat is accepted.
+
+.. list-table:: Beats of a request
+   :header-rows: 1
+
+   * - Opcode
+     - Beats
+     - Data and byte mask
+   * - Load
+     - One, half = 0, last = 1
+     - Ignored
+   * - Store
+     - One for each half-line the sector mask touches, half 0 first, last on
+       the final beat
+     - The bytes to write, under the byte mask
+   * - Atomic
+     - One, half = the half holding its word, last = 1
+     - Operand in the word's lanes; CAS compare value at the same offset in the
+       other sector of the half
+   * - Fence
+     - One, half = 0, last = 1
+     - Ignored, as are the address and sector mask
+
+A load reads whole sectors, so its byte mask is ignored. A store writes exactly
+the bytes under its byte masks, and a sector in its mask whose byte mask is zero
+is written with nothing. An atomic names one naturally aligned 4-byte
+(``asize`` 0) or 8-byte (``asize`` 1) word: its sector mask has exactly the one
+bit of the word's sector, ``half`` is that sector's half, and its byte mask
+covers exactly the word's bytes.
+
+.. list-table:: Atomic operations (``aop``)
+   :header-rows: 1
+
+   * - Code
+     - Operation
+     - New value
+   * - 0
+     - add
+     - old + operand (modulo the size)
+   * - 1, 2
+     - smin, smax
+     - signed minimum, maximum
+   * - 3, 4
+     - umin, umax
+     - unsigned minimum, maximum
+   * - 5, 6, 7
+     - and, or, xor
+     - bitwise
+   * - 8
+     - exchange
+     - operand
+   * - 9
+     - CAS
+     - operand if old equals the compare value, else old
+   * - 10
+     - FP32 add (``asize`` 0 only)
+     - IEEE 754 binary32 sum, round to nearest even, subnormals kept
+   * - 11
+     - FP16x2 add (``asize`` 0 only)
+     - two independent binary16 sums in the low and high halves of the word
+   * - 12 to 15
+     - reserved
+     -
+
+The NaN results of the FP adds match Berkeley SoftFloat 3 built for RISC-V
+(default NaN ``0x7FC00000`` and ``0x7E00``). Exception flags are not reported.
+
+Responses
+---------
+
+Every request gets exactly one response, and a store's response is its
+acknowledgment. A load returns one beat for each half-line its sector mask
+touches, in ascending half order, with the data of its requested sectors. Bytes
+of sectors it did not request are undefined. A store, an atomic and a fence
+return one beat with ``last`` set. An atomic's beat carries the word's old value
+in the word's lanes, with ``half`` set to the word's half. A store's or fence's
+beat has ``half`` 0 and undefined data. An error response is one beat with
+``err`` and ``last`` set and undefined data, whatever the opcode.
+
+Beats of different responses can interleave on a port, and responses can
+return in any order, also within one warp. The response carries no ready, so a
+CU must always be able to take a beat.
+
+CU contract
+-----------
+
+The block relies on these rules, and the testbench checks that its CU models
+follow them.
+
+* A request is held stable until accepted, and its beats follow the table above.
+* A warp does not reuse a tag while a request of that warp with the same tag is
+  outstanding.
+* After a warp issues an acquire (a load-acquire, an atomic with acquire or
+  acq_rel semantic) or any fence, it issues nothing more until that request's
+  response. A store-release does not block the warp.
+
+Scopes and semantics
+--------------------
+
+Workgroup-scope loads look up the L1 of their CU and fill it on a miss. Device-
+and system-scope loads bypass the L1 and read the L2. Stores and atomics of
+every scope are written through to the L2, and the L1 never holds store data.
+Any store, atomic, device-scope load or system-scope load removes the L1 copy of
+the sectors it touches in its own CU's L1.
+
+A release waits until every older store and atomic of its warp has been
+acknowledged and every older load of its warp has been taken by its L2 bank,
+whatever the release's scope. A release fence then responds. A store-release is
+held in the tile until that condition holds and is then written like a store,
+while younger requests of its warp flow past it. An acquire, after its own
+access, clears the L1 of its CU when its scope is device or system, and then
+responds. A system-scope acquire also advances the generation of the host window
+(see the System scope section), and it advances the generation in every bank
+before it clears the L1. An acq_rel access does its release part first.
+
+The scope engine that implements this paragraph is not built in this release.
+Until it is, every fence and every load, store or atomic whose semantic is not
+relaxed gets one error response and has no effect.
+
+Memory ordering
+---------------
+
+This section defines which values a load may return. It is what the reference
+model checks. A request is *accepted* in the cycle its last beat is accepted,
+and it *responds* in the cycle its last response beat is presented.
+
+The L2 is the point of coherence. Every store and atomic is *performed* at its
+L2 bank at one point between its acceptance and its response, and all the bytes
+of one line that it writes change at that point. Device- and system-scope loads
+and atomics read the L2 at one point between their acceptance and their
+response. Stores and atomics to one byte are performed in one order, which is
+fixed by these rules and is otherwise free:
+
+#. Requests of one CU to one line reach the L2 in the order they were accepted,
+   whatever their warps and opcodes.
+#. A store or atomic whose response was presented before another request was
+   accepted is performed before that request reaches the L2.
+
+A workgroup-scope load returns, for each sector, either what the L2 held at one
+point between the sector's last *refresh point* and the load's response, or the
+same as a bypass load would. The refresh points of a sector in one CU's L1 are
+reset, the acceptance of any store, atomic or bypass load of that CU that
+touches the sector, and the response of a device- or system-scope acquire of
+that CU. A sector read from the L1 by one load is never older than its last
+refresh point, and different sectors of one load can come from different
+points.
+
+From these rules a load L of CU ``c`` to byte ``b`` may return the value of a
+store S (or the initial value) when all of the following hold:
+
+* S was accepted before L responded.
+* S is not a store of CU ``c`` to L's line accepted after L.
+* No store S2 to ``b`` that L must see is known to follow S. L must see S2 when
+  S2 responded before L was accepted (bypass loads) or before the sector's last
+  refresh point before L (workgroup loads), or when S2 is a store of CU ``c``
+  to L's line accepted before L. S2 is known to follow S when S responded
+  before S2 was accepted, or when both are stores of one CU to one line and S
+  was accepted first.
+
+The same rules apply to the old value returned by an atomic, which reads as a
+bypass load at the point where it is performed. Atomics to one address are
+serialized, so the old values they return form one chain in which each atomic
+sees the result of the one before it. A load after a device-scope acquire of
+its warp never returns data older than a store whose release was acknowledged
+before the acquire read its flag. The reference model applies these rules per
+byte.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two stores of one CU to one byte
+     - Performed in acceptance order
+   * - Two stores of different CUs to one byte, neither responded before the
+       other was accepted
+     - Either order; every later load that must see both sees the one
+       performed last
+   * - A store and a later load of the same CU to one line, any warps
+     - The load sees the store or a later value
+   * - A load and a later store of the same CU to one line
+     - The load never sees that store
+   * - A workgroup load while another warp of the CU has a fetch for the same
+       sector in flight
+     - It joins that fetch (up to eight warps) unless a store, atomic or
+       bypass load of the CU touched the sector after the fetch was sent, in
+       which case it sends a fetch of its own
+   * - A store of the CU to a sector with a workgroup fetch in flight
+     - The fetch still answers the loads already waiting on it, but its data is
+       not kept in the L1
+   * - Loads of different CUs to one line
+     - Order free, all served
+   * - A load to a line whose dirty copy is being written back to DRAM
+     - Waits for the write response, then reads the line again
+   * - A full read of a sector that holds only part of its bytes (after a
+       partial store)
+     - The missing bytes are fetched and merged, and the stored bytes are kept
+   * - Atomics of any CUs to one word
+     - Serialized, one chain of old values
+   * - Requests meeting in a full queue
+     - Wait; responses always drain, so nothing deadlocks
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Effect at the ports
+   * - Malformed request
+     - One error response, no other effect
+   * - AXI read error (RRESP not OKAY) on a DRAM fetch
+     - The fetched sectors are not installed; every load or atomic waiting on
+       them gets one error response. A later request fetches again
+   * - AXI write error on a write-back
+     - The line's data is lost; no response carries an error
+   * - Atomic while the atomic unit is not built
+     - One error response, no other effect
+   * - Fence or non-relaxed access while the scope engine is not built
+     - One error response, no other effect
+
+A request is malformed when any of these holds: a reserved opcode, a reserved
+atomic operation, an FP add with ``asize`` 1, scope 3, a warp of 48 or more, an
+empty sector mask on a load, store or atomic, a store byte mask outside its
+sectors, an atomic that is not exactly one naturally aligned word of its size
+inside its one sector, an acquire or acq_rel store, a release or acq_rel load,
+or a fence with relaxed semantic.
+
+DRAM ports
+----------
+
+A bank fetches the missing sectors of a line as one INCR burst of 32 B beats
+(AxSIZE 5, AxLEN 0 to 3) starting at the first missing sector. Read IDs are
+``{bank[0], MSHR index[4:0]}`` and up to 32 reads of each bank can be
+outstanding, so up to 64 per port. Two reads with one ID are issued only for
+one line, and the block accepts read data of different IDs interleaved. A dirty
+line leaves as one 4-beat INCR write from the line base, with a strobe for
+every byte that holds dirty data (a beat can have no strobe set). Write IDs are
+``{bank[0], 3'b000, entry[1:0]}``. The block never reads a line while a write of
+that line is outstanding on its port. RREADY and BREADY are normally high.
+
+Reset
+-----
+
+Every ready output is low while ``i_rst_n`` is low. After reset the L2 banks
+clear their tags, which takes 64 cycles, and ``o_cu_req_ready`` stays low until
+that has ended. A request presented in the first cycle after reset is held by
+the CU and accepted once ready rises. Reset abandons everything in flight: no
+response is presented for a request accepted before reset, and the L1 and L2
+contents, including dirty lines not yet written back, are lost. The DRAM, host
+and CU models are reset with the block.
+
+Host port and registers
+-----------------------
+
+The host window, generations, system-scope acquires and the APB registers come
+with the system-scope and register units, which are not built in this release.
+Until then the host port issues nothing (its valids are low and its RREADY and
+BREADY are high), every APB access completes in its first access cycle with
+PSLVERR set and PRDATA zero, and ``o_irq`` stays low.
+
+Performance
+-----------
+
+Each bank looks up one request a cycle and sends one 64 B response beat a
+cycle. A four-sector load needs two beats, so four ports streaming four-sector
+loads to resident lines can reach 256 B a cycle. A stream of one-sector loads
+is held to half of that (128 B a cycle) by the single lookup a cycle per bank.

@@ -1,0 +1,20 @@
+# Elaboration check of the synthesis build
+yosys -import
+
+set files [list]
+set list_file [open rtl/rl.f r]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && [string index $line 0] ne "#"} {
+    lappend files $line
+  }
+}
+close $list_file
+
+read_slang -DSYNTHESIS --top rl_top syn/asap7_macros.sv {*}$files
+hierarchy -check -top rl_top
+proc
+
+# Latches left after proc are never intended in this design
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
+check -assert

@@ -1,0 +1,77 @@
+// Flop-based FIFO with registered full, empty and free count. Pushing into a
+// full FIFO or popping an empty one is a protocol error caught by assertions.
+module rl_fifo #(
+  parameter int unsigned WIDTH = 8,
+  parameter int unsigned DEPTH = 4,
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  logic             i_push,
+  input  logic [WIDTH-1:0] i_data,
+  input  logic             i_pop,
+  output logic [WIDTH-1:0] o_data,
+  output logic             o_empty,
+  output logic             o_full,
+  output logic [CNT_W-1:0] o_count
+);
+
+  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_nxt;
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] wr_ptr_nxt;
+  logic [CNT_W-1:0] count_r;
+  logic [CNT_W-1:0] count_nxt;
+
+  function automatic logic [PTR_W-1:0] ptr_inc(input logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // Pointers and count
+  always_comb begin
+    rd_ptr_nxt = i_pop ? ptr_inc(rd_ptr_r) : rd_ptr_r;
+    wr_ptr_nxt = i_push ? ptr_inc(wr_ptr_r) : wr_ptr_r;
+    count_nxt  = count_r + CNT_W'(i_push) - CNT_W'(i_pop);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_ptr_r <= '0;
+      wr_ptr_r <= '0;
+      count_r  <= '0;
+    end else begin
+      rd_ptr_r <= rd_ptr_nxt;
+      wr_ptr_r <= wr_ptr_nxt;
+      count_r  <= count_nxt;
+    end
+  end
+
+  // Storage, not reset
+  always_ff @(posedge i_clk) begin
+    if (i_push) begin
+      mem_r[wr_ptr_r] <= i_data;
+    end
+  end
+
+  assign o_data  = mem_r[rd_ptr_r];
+  assign o_empty = (count_r == '0);
+  assign o_full  = (count_r == CNT_W'(DEPTH));
+  assign o_count = count_r;
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (!o_full || i_pop))
+  else $error("rl_fifo: push into a full FIFO");
+
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty)
+  else $error("rl_fifo: pop from an empty FIFO");
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH))
+  else $error("rl_fifo: count out of range");
+`endif
+
+endmodule

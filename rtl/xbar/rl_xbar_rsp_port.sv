@@ -1,0 +1,125 @@
+// One tile port of the response network. Every bank has its own queue of
+// beats toward this tile, filled without backpressure because the bank only
+// sends against credits. An age-aware round robin moves one beat a cycle into
+// the output register, and each beat that leaves a queue returns one credit
+// to its bank.
+module rl_xbar_rsp_port
+  import rl_pkg::*;
+(
+  input  logic               i_clk,
+  input  logic               i_rst_n,
+  input  logic  [N_BANK-1:0] i_push,
+  input  xrsp_t [N_BANK-1:0] i_push_beat,
+  output logic               o_rsp_valid,
+  output xrsp_t              o_rsp,
+  input  logic               i_rsp_ready,
+  output logic  [N_BANK-1:0] o_credit
+);
+
+  xrsp_t              queue_head    [N_BANK];
+  logic  [N_BANK-1:0] queue_empty;
+  logic  [N_BANK-1:0] queue_full;
+  logic  [N_BANK-1:0] queue_pop;
+
+  logic  [N_BANK-1:0] arb_grant;
+  logic  [BANK_W-1:0] arb_idx;
+  logic               arb_valid;
+  logic               load;
+
+  logic               out_valid_r;
+  logic               out_valid_nxt;
+  xrsp_t              out_beat_r;
+  logic  [N_BANK-1:0] credit_r;
+
+  // Bank queues
+  for (genvar bank = 0; bank < N_BANK; bank++) begin : g_queue
+    // Credits bound the queue, so its count is left open.
+    /* verilator lint_off PINCONNECTEMPTY */
+    rl_fifo #(
+      .WIDTH($bits(xrsp_t)),
+      .DEPTH(XRSP_DEPTH)
+    ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_push[bank]),
+      .i_data (i_push_beat[bank]),
+      .i_pop  (queue_pop[bank]),
+      .o_data (queue_head[bank]),
+      .o_empty(queue_empty[bank]),
+      .o_full (queue_full[bank]),
+      .o_count()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // Arbitration
+  rl_arb_rr_age #(
+    .N        (N_BANK),
+    .AGE_LIMIT(XBAR_AGE_LIMIT)
+  ) u_arb (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_req      (~queue_empty),
+    .i_advance  (load),
+    .o_grant    (arb_grant),
+    .o_grant_idx(arb_idx),
+    .o_valid    (arb_valid)
+  );
+
+  assign load          = arb_valid && (!out_valid_r || i_rsp_ready);
+  assign queue_pop     = load ? arb_grant : '0;
+
+  // Output register
+  assign out_valid_nxt = load || (out_valid_r && !i_rsp_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= out_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      out_beat_r <= queue_head[arb_idx];
+    end
+  end
+
+  assign o_rsp_valid = out_valid_r;
+  assign o_rsp       = out_beat_r;
+
+  // Credits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= '0;
+    end else begin
+      credit_r <= queue_pop;
+    end
+  end
+
+  assign o_credit = credit_r;
+
+`ifndef SYNTHESIS
+  // Banks send only against credits, so a full queue is never pushed.
+  a_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_push & queue_full & ~queue_pop) == '0)
+  else $error("rl_xbar_rsp_port: response queue overflow");
+
+  a_pop_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(queue_pop))
+  else $error("rl_xbar_rsp_port: more than one bank popped");
+
+  a_credit_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 credit_r == $past(queue_pop))
+  else $error("rl_xbar_rsp_port: credit does not match a pop");
+
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (out_valid_r && !i_rsp_ready) |=> (out_valid_r && $stable(
+      out_beat_r
+  )))
+  else $error("rl_xbar_rsp_port: response changed while the tile stalls");
+`endif
+
+endmodule
