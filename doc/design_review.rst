@@ -114,3 +114,70 @@ Findings on the first plan
        requested bytes. The interface specification states the one-sector
        limit.
      - ``test_target_hit_bandwidth``
+
+Cases from a second reading of the plan
+---------------------------------------
+
+Each case below held for the plan as written. The rule that fixes it is stated
+in the architecture description, and the protocol models check the first five
+(see the protocol model note). None of the units concerned is built yet, so
+every covering test is planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Warp A of CU0 stores X into a congested bank queue and does a
+       workgroup store-release of F. Warp B of CU0 acquires F at workgroup
+       scope and releases G at device scope, which completes at once because
+       B has nothing outstanding. CU1 acquires G and reads the old X.
+     - ordering violation
+     - Every release waits for its warp's older store acknowledgments and
+       load grants, whatever its scope.
+     - planned litmus test ``test_mp_wg_device_chain``
+   * - R2
+     - A system acquire clears the L1 and advances the L1 epoch before the L2
+       generation advances. Another warp refills the L1 from the
+       old-generation L2 line, and a later workgroup load hits that stale copy.
+     - data corruption
+     - A system acquire advances the generation in all banks first, then
+       clears the L1 and makes pending MSHRs stale, then responds.
+     - planned ``test_system_acquire_refill_race``
+   * - R3
+     - A slow host fill installs generation 3 behind a finished sweep. After
+       the counter wraps back to 3 the old line hits as current.
+     - data corruption
+     - A value is reused only after a complete sweep that started after it
+       retired and after the last holder finished installing.
+     - planned ``test_generation_wrap_late_fill``
+   * - R4
+     - A load that merges into an older L1 MSHR overwrites the warp's record
+       of a younger queued load, so a device store-release completes while
+       that load can still be overtaken (load buffering).
+     - ordering violation
+     - The record is replaced only by a younger position and cleared once
+       granted.
+     - planned litmus test ``test_lb_merged_load``
+   * - R5
+     - Atomics to word 0, word 1 and word 0 of one sector on consecutive
+       cycles: the third takes the second's word 1 result or loses the
+       first's update. A 32-bit atomic followed by an overlapping 64-bit one
+       fails the same way.
+     - data corruption
+     - Forward only when word address and size match; any other atomic to a
+       sector with an older atomic in flight replays.
+     - planned ``test_atomic_mixed_words``
+   * - R6
+     - Software disables the host window while CUs keep polling host flags.
+       New window fetches keep starting, so the held APB write never
+       completes and the bus hangs.
+     - hang
+     - While the enable write waits, the banks hold back new window traffic,
+       and the write completes when the outstanding transactions finish.
+     - planned ``test_window_disable_under_traffic``

@@ -1,2 +1,6 @@
 `verilator_config
 // Every waiver names its reason.
+
+// The package holds constants for every unit, and a lint run of one unit
+// (or of a build without the later units) does not use all of them.
+lint_off -rule UNUSEDPARAM -file "*rl_pkg.sv"

@@ -84,61 +84,76 @@ module rl_xbar
   end
 
 `ifndef SYNTHESIS
-  for (genvar src = 0; src < N_CU; src++) begin : g_check_src
-    a_req_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_req_valid[src] && !o_req_ready[src][i_req_bank[src]]) |=>
-        (i_req_valid[src] && $stable(
-        i_req_bank[src]
-    ) && $stable(
-        i_req[src]
-    )))
-    else $error("rl_xbar: tile %0d changed a request before it was accepted", src);
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
 
-    a_rsp_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rsp_valid[src] && !i_rsp_ready[src]) |=> (o_rsp_valid[src] && $stable(
-        o_rsp[src]
-    )))
-    else $error("rl_xbar: response to tile %0d changed while stalled", src);
-  end
+  logic [  N_CU-1:0]           check_req_wait;
+  logic [  N_CU-1:0]           check_rsp_wait;
+  logic [N_BANK-1:0]           check_bank_wait;
+  logic [N_BANK-1:0]           check_bank_take;
+  logic [N_BANK-1:0]           check_bank_last;
 
-  // Open multi-beat request per bank, for the lock check
+  // Open multi-beat request per bank
   logic [N_BANK-1:0]           check_open_r;
   logic [N_BANK-1:0][CU_W-1:0] check_src_r;
+
+  always_comb begin
+    for (int unsigned src = 0; src < N_CU; src++) begin
+      check_req_wait[src] = i_req_valid[src] && !o_req_ready[src][i_req_bank[src]];
+      check_rsp_wait[src] = o_rsp_valid[src] && !i_rsp_ready[src];
+    end
+    for (int unsigned bank = 0; bank < N_BANK; bank++) begin
+      check_bank_wait[bank] = o_bank_req_valid[bank] && !i_bank_req_ready[bank];
+      check_bank_take[bank] = o_bank_req_valid[bank] && i_bank_req_ready[bank];
+      check_bank_last[bank] = check_bank_take[bank] && o_bank_req[bank].last;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int unsigned bank = 0; bank < N_BANK; bank++) begin
       if (!i_rst_n) begin
         check_open_r[bank] <= 1'b0;
         check_src_r[bank]  <= '0;
-      end else if (o_bank_req_valid[bank] && i_bank_req_ready[bank]) begin
+      end else if (check_bank_take[bank]) begin
         check_open_r[bank] <= !o_bank_req[bank].last;
         check_src_r[bank]  <= o_bank_req[bank].src;
       end
     end
   end
 
+  // The tile side of the request handshake is checked here as well.
+  for (genvar src = 0; src < N_CU; src++) begin : g_check_src
+    a_req_stable :
+    assert property (check_req_wait[src] |=> (i_req_valid[src] && $stable(i_req_bank[src])))
+    else $error("rl_xbar: tile %0d withdrew or moved a request", src);
+
+    a_req_beat_stable :
+    assert property (check_req_wait[src] |=> $stable(i_req[src]))
+    else $error("rl_xbar: tile %0d changed a request before it was accepted", src);
+
+    a_rsp_stable :
+    assert property (check_rsp_wait[src] |=> (o_rsp_valid[src] && $stable(o_rsp[src])))
+    else $error("rl_xbar: response to tile %0d changed while stalled", src);
+  end
+
   for (genvar bank = 0; bank < N_BANK; bank++) begin : g_check_bank
     a_bank_lock :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_bank_req_valid[bank] && check_open_r[bank]) |-> o_bank_req[bank].src == check_src_r[bank])
-    else $error("rl_xbar: bank %0d got another source inside a multi-beat request", bank);
+    assert property ((o_bank_req_valid[bank] && check_open_r[bank]) |->
+                     (o_bank_req[bank].src == check_src_r[bank]))
+    else $error("rl_xbar: bank %0d got another source inside a request", bank);
+
+    a_bank_req_held :
+    assert property (check_bank_wait[bank] |=> o_bank_req_valid[bank])
+    else $error("rl_xbar: request to bank %0d withdrawn while stalled", bank);
 
     a_bank_req_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_bank_req_valid[bank] && !i_bank_req_ready[bank]) |=>
-        (o_bank_req_valid[bank] && $stable(
-        o_bank_req[bank]
-    )))
+    assert property (check_bank_wait[bank] |=> $stable(o_bank_req[bank]))
     else $error("rl_xbar: request to bank %0d changed while stalled", bank);
 
     a_grant_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_grant[bank] != '0) |-> $past(
-        o_bank_req_valid[bank] && i_bank_req_ready[bank] && o_bank_req[bank].last
-    ))
+    assert property ((req_grant[bank] != '0) |-> $past(check_bank_last[bank]))
     else $error("rl_xbar: grant at bank %0d without a taken last beat", bank);
-
   end
 `endif
 

@@ -179,48 +179,46 @@ module rl_xbar_req_bank
   assign o_grant = grant_r;
 
 `ifndef SYNTHESIS
-  a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_push & queue_full) == '0)
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n); a_queue_no_overflow :
+  assert property ((i_push & queue_full) == '0)
   else $error("rl_xbar_req_bank: push into a full source queue");
 
   a_pop_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(queue_pop))
+  assert property ($onehot0(queue_pop))
   else $error("rl_xbar_req_bank: more than one source popped");
 
   a_pop_nonempty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_pop & queue_empty) == '0)
+  assert property ((queue_pop & queue_empty) == '0)
   else $error("rl_xbar_req_bank: pop from an empty source queue");
 
   a_pick_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (load && !locked_r) |-> i_room[pick_src])
+  assert property ((load && !locked_r) |-> i_room[pick_src])
   else $error("rl_xbar_req_bank: source picked without response room");
 
-  a_lock_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (load && !queue_head[pick_src].last) |=> (locked_r && lock_src_r == $past(
-      pick_src
-  )))
+  a_lock_taken :
+  assert property ((load && !queue_head[pick_src].last) |=> locked_r)
   else $error("rl_xbar_req_bank: lock not taken after a first beat");
 
   a_lock_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (locked_r && load) |-> pick_src == lock_src_r)
+  assert property ((locked_r && load) |-> (pick_src == lock_src_r))
   else $error("rl_xbar_req_bank: other source picked while locked");
 
+  a_lock_stable :
+  assert property (locked_r |=> (!locked_r || $stable(lock_src_r)))
+  else $error("rl_xbar_req_bank: lock moved to another source");
+
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (out_valid_r && !i_req_ready) |=> (out_valid_r && $stable(
-      out_beat_r
-  )))
+  assert property ((out_valid_r && !i_req_ready) |=> (out_valid_r && $stable(out_beat_r)))
   else $error("rl_xbar_req_bank: request changed while waiting for the bank");
 
   a_grant_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant_r != '0) |-> $past(
-      take && out_beat_r.last
-  ))
+  assert property ((grant_r != '0) |-> $past(take && out_beat_r.last))
   else $error("rl_xbar_req_bank: grant without a taken last beat");
 
   a_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_r))
+  assert property ($onehot0(grant_r))
   else $error("rl_xbar_req_bank: grant not one-hot");
 `endif
 

@@ -18,7 +18,10 @@ module rl_xbar_rsp_port
 
   xrsp_t              queue_head    [N_BANK];
   logic  [N_BANK-1:0] queue_empty;
+  // Only the overflow assertion reads the full flags.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic  [N_BANK-1:0] queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic  [N_BANK-1:0] queue_pop;
 
   logic  [N_BANK-1:0] arb_grant;
@@ -101,24 +104,25 @@ module rl_xbar_rsp_port
   assign o_credit = credit_r;
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
   // Banks send only against credits, so a full queue is never pushed.
   a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_push & queue_full & ~queue_pop) == '0)
+  assert property ((i_push & queue_full & ~queue_pop) == '0)
   else $error("rl_xbar_rsp_port: response queue overflow");
 
   a_pop_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(queue_pop))
+  assert property ($onehot0(queue_pop))
   else $error("rl_xbar_rsp_port: more than one bank popped");
 
   a_credit_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 credit_r == $past(queue_pop))
+  assert property (##1 credit_r == $past(queue_pop))
   else $error("rl_xbar_rsp_port: credit does not match a pop");
 
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (out_valid_r && !i_rsp_ready) |=> (out_valid_r && $stable(
-      out_beat_r
-  )))
+  assert property ((out_valid_r && !i_rsp_ready) |=> (out_valid_r && $stable(out_beat_r)))
   else $error("rl_xbar_rsp_port: response changed while the tile stalls");
 `endif
 
