@@ -1,6 +1,4 @@
 # Elaboration check of the synthesis build
-yosys -import
-
 set files [list]
 set list_file [open rtl/rl.f r]
 foreach line [split [read $list_file] "\n"] {
@@ -11,10 +9,10 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-read_slang -DSYNTHESIS --top rl_top syn/asap7_macros.sv {*}$files
-hierarchy -check -top rl_top
-proc
+yosys read_slang -DSYNTHESIS --top rl_top syn/asap7_macros.sv {*}$files
+yosys hierarchy -check -top rl_top
+yosys proc
 
 # Latches left after proc are never intended in this design
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
-check -assert
+yosys select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr}
+yosys check -assert

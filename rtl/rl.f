@@ -6,3 +6,19 @@ rtl/common/rl_ram_1r1w.sv
 rtl/xbar/rl_xbar_req_bank.sv
 rtl/xbar/rl_xbar_rsp_port.sv
 rtl/xbar/rl_xbar.sv
+rtl/l1/rl_l1_check.sv
+rtl/l1/rl_l1_mshr.sv
+rtl/l1/rl_l1_fill.sv
+rtl/l1/rl_l1_rsp.sv
+rtl/l1/rl_l1_core.sv
+rtl/l1/rl_l1.sv
+rtl/l2/rl_l2_pipe_pkg.sv
+rtl/l2/rl_l2_wb.sv
+rtl/l2/rl_l2_mshr.sv
+rtl/l2/rl_l2_pipe_input.sv
+rtl/l2/rl_l2_pipe_replay.sv
+rtl/l2/rl_l2_pipe_data.sv
+rtl/l2/rl_l2_pipe.sv
+rtl/l2/rl_l2_bank.sv
+rtl/l2/rl_mem_mux.sv
+rtl/rl_top.sv

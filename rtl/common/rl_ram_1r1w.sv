@@ -17,6 +17,8 @@ module rl_ram_1r1w #(
   input  logic [WIDTH-1:0]  i_wmask
 );
 
+  // Macro tiling, used only by the synthesis build
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned BITS = DEPTH * WIDTH;
   localparam bit USE_MACRO = (BITS > 4096);
   localparam int unsigned MACRO_DEPTH = 64;
@@ -25,6 +27,7 @@ module rl_ram_1r1w #(
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  /* verilator lint_on UNUSEDPARAM */
 
 `ifdef SYNTHESIS
   if (USE_MACRO) begin : g_macro
@@ -32,7 +35,10 @@ module rl_ram_1r1w #(
     logic [ROW_W-1:0]       row_sel_r;
     logic [PAD_W-1:0]       wdata_pad;
     logic [PAD_W-1:0]       wmask_pad;
+    // Padding columns past WIDTH are read and dropped
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [PAD_W-1:0]       rdata_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     if (DEPTH % MACRO_DEPTH != 0) begin : g_bad_shape
       $error("rl_ram_1r1w: depth must be a multiple of 64 for macros");
@@ -92,7 +98,7 @@ module rl_ram_1r1w #(
       if (i_re) begin
         rdata_r <= mem_r[i_raddr];
       end else begin
-        rdata_r <= {(WIDTH + 31) / 32{32'hDEAD_BEEF}};
+        rdata_r <= WIDTH'({(WIDTH + 31) / 32{32'hDEAD_BEEF}});
       end
     end
 

@@ -15,6 +15,8 @@ module rl_ram_sp #(
   output logic [WIDTH-1:0]  o_rdata
 );
 
+  // Macro tiling, used only by the synthesis build
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned BITS = DEPTH * WIDTH;
   localparam bit USE_MACRO = (BITS > 4096);
   localparam int unsigned MACRO_DEPTH = 256;
@@ -22,6 +24,7 @@ module rl_ram_sp #(
   localparam int unsigned ROWS = DEPTH / MACRO_DEPTH;
   localparam int unsigned COLS = WIDTH / MACRO_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  /* verilator lint_on UNUSEDPARAM */
 
 `ifdef SYNTHESIS
   if (USE_MACRO) begin : g_macro
@@ -88,7 +91,7 @@ module rl_ram_sp #(
       if (i_ce && !i_we) begin
         rdata_r <= mem_r[i_addr];
       end else begin
-        rdata_r <= {(WIDTH + 31) / 32{32'hDEAD_BEEF}};
+        rdata_r <= WIDTH'({(WIDTH + 31) / 32{32'hDEAD_BEEF}});
       end
     end
 

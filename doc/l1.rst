@@ -1,0 +1,262 @@
+L1 tile
+=======
+
+The L1 tile (``rl_l1``) sits between one compute unit and the crossbar. It
+holds a 32 KiB write-through cache with 64 sets, 4 ways, 128 B lines and 32 B
+sectors. Workgroup-scope loads are served from it. Everything else (device and
+system loads, stores, atomics) is passed to the L2 and invalidates the L1 copy
+of the sectors it touches. The tile takes one request a cycle and returns one
+64 B beat a cycle on the CU port.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``rl_l1``
+     - Tile top. Connects the checker to the pipeline and holds the insertion
+       point for the scope engine.
+   * - ``rl_l1_check``
+     - Checks every request, assembles two-beat stores and answers refused
+       requests with an error beat.
+   * - ``rl_l1_core``
+     - Lookup pipeline, tags, valid bits, data array and the crossbar request
+       queue.
+   * - ``rl_l1_mshr``
+     - 32 MSHRs with their merge lists and the replay sequencer.
+   * - ``rl_l1_fill``
+     - Crossbar response register and the one-line holding buffer.
+   * - ``rl_l1_rsp``
+     - Hit and replay line buffer and the CU port arbiter.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Organization
+     - Implementation
+   * - Data
+     - 4 sector columns of 256 rows x 256 b, row = {set, way}
+     - 4 x ``rl_ram_sp`` (fakeram7_256x256)
+   * - Tags
+     - 64 rows x 4 ways x 27 b, padded to 128 b
+     - ``rl_ram_1r1w`` (two fakeregfile_64x64)
+   * - Sector valid bits
+     - 64 x 4 x 4
+     - flops, so one cycle can clear them all
+   * - Tree pseudo-LRU
+     - 64 x 3 b
+     - flops
+   * - MSHR state and merge lists
+     - 32 entries, 8 slots each, split by field
+     - flops
+
+Because every sector column is its own macro, any mix of sectors of one line
+is read in one cycle, and a fill that writes two columns does not disturb a
+hit that reads the other two.
+
+Request path
+------------
+
+``rl_l1_check`` classifies every beat against the rules of the CU port. Good
+requests wait in a three-beat queue. The first beat of a two-beat store waits
+at the tail of that queue, hidden from the pipeline, until the second beat has
+been checked. If either beat is bad, the first beat is taken back out and the
+whole store gets one error beat, so the L2 never sees half of it. Malformed
+requests also raise the error event (``ERR_MALFORMED`` with the request
+address). Until the scope engine is present, fences and every access whose
+semantic is not relaxed get an error beat without an event
+(``SCOPE_ENGINE = 0``). ``o_cu_req_ready`` is derived from registered state
+only, and it stays low in reset and until ``i_init_done`` has been seen.
+
+The pipeline in ``rl_l1_core`` has three stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P0
+     - Picks an MSHR replay, the parked request or the queue head, in that
+       order, and reads the tag row of its set. An entry into P1 that can
+       produce hit or replay data also needs a free slot in the line buffer,
+       counting what is already in P1 and P2.
+   * - P1
+     - Compares the four tags and checks the sector valid bits and the MSHRs.
+       Decides hit, merge, allocate or forward, performs the side effects and
+       reads the data columns for a hit or replay.
+   * - P2
+     - The macro output is written into the line buffer.
+
+In P1 a workgroup load whose sectors are all valid in one way is a hit. A load
+with missing sectors merges into an MSHR of the same line when every missing
+sector is pending there, none of them is stale, and the merge list has a free
+slot. Otherwise it allocates an MSHR and queues one crossbar request
+(``op`` load, ``id.fill`` = 1, ``id.mshr`` = the MSHR index, ``sectors`` = the
+missing sectors). A device or system load, a store beat or an atomic is queued
+for the crossbar as it is, clears the valid bits of its sectors in every way
+whose tag matches, and marks its sectors stale in every pending MSHR of its
+line. A two-beat store passes P1 twice. Only replays can pass P1 between its
+beats, and they queue nothing, so the crossbar request queue keeps the two
+beats back to back.
+
+A new MSHR takes its way in this order: the way of an MSHR already pending on
+the line, the way that already holds some valid sectors of the line, an empty
+way of the set that no MSHR holds, and finally the pseudo-LRU way among those
+no MSHR holds. Only the last two write the tag and clear the way's valid bits.
+
+A load that finds no free MSHR, a full merge list or no usable way leaves P1
+for a one-entry park register, and the queue stops behind it. It retries from
+P0 after any waiting replay. Parking is needed to avoid a deadlock: replays
+use P1 too, and they are what frees MSHRs and merge slots. P1 holds in place
+only for a one-cycle column conflict with a fill write or for a full crossbar
+request queue, which drains on its own.
+
+MSHRs and replays
+-----------------
+
+Each MSHR holds the line address, its way, per-sector pending, stale and error
+bits, and up to eight merged loads (warp, tag, sector mask). The allocating
+load is the first of them. Stale bits are set by invalidating accesses and by
+the flash invalidate, and only on sectors that are still pending.
+
+Once no sector is pending, the sequencer replays the merged loads one a cycle
+through P0 and P1. A replay reads its sectors from the MSHR's way. When one of
+its requested sectors came back with an error, the replay returns a single
+beat with ``err`` and ``last`` set instead of its data beats. The MSHR retires when its last replay reads the array in P1.
+Until then it keeps its way, and nothing else writes that way.
+
+Fills
+-----
+
+Every crossbar response is first registered in ``rl_l1_fill``. A non-fill
+beat waits there for the CU port. A fill beat is written into its MSHR's way
+in the cycle after it is accepted, for the pending sectors of its half, even when
+they are stale or the beat carries an error, because the merged loads still
+replay from the array. Only sectors that are neither stale nor in error
+become valid. A last beat with ``err`` set completes every sector the MSHR
+still waits for, because a failed fetch can come back as one error beat.
+
+Several MSHRs can be pending on one line (see below). They form a chain on
+one way, and each younger entry is blocked until the one ahead of it retires.
+A fill for a blocked MSHR goes into the one-line holding buffer and is written
+when the MSHR becomes unblocked. ``o_xrsp_ready`` drops only while the
+response register cannot move, which happens when a fill for a second blocked
+MSHR meets a busy holding buffer or when a non-fill beat loses the CU port.
+The holding buffer drains as soon as the older MSHR has replayed, which
+needs only the CU port, so fills never wait on the request path.
+
+Response port
+-------------
+
+The CU port has three sources in fixed order: the slot (fence completions
+later, error beats from the checker now), crossbar beats, and the line buffer
+with hit and replay data. The line buffer head takes the port ahead of
+crossbar beats after it has waited 8 cycles. A line buffer entry holds up to
+four sectors and is sent as one or two beats, half 0 first. ``o_cu_rsp`` is
+registered.
+
+Requests that meet on one line
+------------------------------
+
+Take line X, not resident, and a load L1 of sectors 0 and 1. It allocates MSHR
+A on way 2. A load L2 of sector 0 merges into A. A store S of sector 0 then
+marks sector 0 of A stale and clears nothing, because X has no valid sectors
+yet. A load L3 of sectors 0 and 1 cannot merge (sector 0 of A is stale), so it
+allocates MSHR B, blocked behind A on way 2, and B's request leaves at once,
+behind S in the crossbar queue.
+
+When A's fill returns, both sectors are written to way 2, but only sector 1
+becomes valid. L1 and L2 replay and return the old value of sector 0, which is
+correct because they were accepted before S. If B's fill arrives while A is
+still replaying, it waits in the holding buffer, and it is written when A
+retires. L3 then replays with the value stored by S, and sector 0 becomes
+valid again.
+
+Other meetings follow from the same rules.
+
+* A hit needs every requested sector valid, so it never reads a sector that
+  an MSHR will still write.
+* A load that needs a sector that is valid and one that is pending merges,
+  and its replay reads both from the reserved way.
+* An invalidating access and a fill writing the same sector in the same cycle
+  leave the sector invalid.
+* A tag written in P1 is bypassed into the next P1 lookup of the same set,
+  because the register file returns old data for a row read in the cycle of
+  its write.
+
+Flash invalidate
+----------------
+
+``i_flash_inval`` of ``rl_l1_core`` clears every valid bit and marks every
+pending sector of every MSHR stale in one cycle, including an MSHR allocated
+in that same cycle. Pending fills still return to their merged loads. The
+input is tied low in ``rl_l1`` until the scope engine drives it.
+
+Scope engine insertion point
+----------------------------
+
+``rl_scope`` will sit between ``rl_l1_check`` and ``rl_l1_core``. The core
+already has the inputs it needs: ``i_req_epoch``, carried into ``xid.epoch``
+of forwarded requests, ``i_flash_inval``, and the fixed-priority response slot
+(``i_slot_rsp_valid``, ``i_slot_rsp``), which is never refused. The engine
+watches ``o_cu_rsp`` to count store acknowledgments and uses
+``i_xreq_grant``, which the tile does not use yet. The checker then runs with
+``SCOPE_ENGINE = 1`` and the engine merges its fence completions with the
+checker's error beats on the slot.
+
+Timing
+------
+
+The longest path is in P1. It starts at the tag register file output, goes
+through the 27-bit tag compares and the hit way, and ends at the data macro
+address and enable, in parallel with the 33-bit MSHR line compares. Tags are
+read in P0 whether or not P1 can take the request, so the P1 decision does not
+reach the register file enable. The data macros are read and written from P1
+and the fill register directly, and their output is registered in the line
+buffer before the CU port multiplexer.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/l1`` runs the tile in Verilator under cocotb
+against a behavioural crossbar and L2 with random latency and random request
+backpressure per bank. The model applies stores and atomics in CU acceptance
+order, so every load must return the bytes the memory held when the tile
+accepted it. Run it with ``python3 dv/unit/l1/test_l1.py`` (``SIM_BUILD``
+names the build folder, ``L1_SEED``, ``L1_COUNT`` and ``L1_TESTCASE`` select
+the random run).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``test_hit_after_miss``
+     - Miss, hits, partial refetch after a device load
+   * - ``test_store_invalidates``
+     - Stores and atomics clear valid sectors
+   * - ``test_merge_eight``
+     - Eight merges, stall on a full merge list, one fetch
+   * - ``test_stale_and_holding``
+     - Stale MSHR, chained MSHR, holding buffer, install of the younger fill
+   * - ``test_error_fill``
+     - Error fills are not installed and replays carry ``err``
+   * - ``test_refused_requests``
+     - Every malformed case, fences and non-relaxed accesses
+   * - ``test_flash_invalidate``
+     - Flash clears valid bits and makes pending fills stale
+   * - ``test_full_mshr_file``
+     - 40 misses against 32 MSHRs
+   * - ``test_hit_throughput``
+     - At least 0.9 response beats a cycle for one- and four-sector hits
+   * - ``test_random``
+     - Mixed traffic over two crowded sets, poisoned lines, flash pulses
+   * - ``test_reset_in_traffic``
+     - Reset with requests in flight, then new traffic

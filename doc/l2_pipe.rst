@@ -1,0 +1,264 @@
+L2 bank pipeline (rl_l2_pipe)
+=============================
+
+Each L2 bank runs every request through one six-stage pipeline that never
+stalls. A pass that cannot finish does not hold the pipeline. It leaves a
+descriptor in the replay queue and is issued again once its cause has cleared.
+``rl_l2_bank`` joins the pipeline to the bank's MSHR file (``rl_l2_mshr``),
+which owns the AXI ports.
+
+The pipeline is split over five files. ``rl_l2_pipe`` holds P0 to P2, the tag
+array, the pseudo-LRU bits and the response credits. ``rl_l2_pipe_data`` holds
+P3 to P5 with the data and byte-valid arrays. ``rl_l2_pipe_input`` collects
+crossbar beats and keeps the store payloads, ``rl_l2_pipe_replay`` is the
+replay queue, and ``rl_l2_pipe_pkg`` has the types they share.
+
+Stages
+------
+
+=====  =================================================================
+Stage  Work
+=====  =================================================================
+P0     Pick a fill, else a replay, else a crossbar request. Reserve its
+       response beats and array slots. Read the tag row.
+P1     Compare the 16 tags. Compare the line and set with every older
+       pass and with the replay queue. Read the LRU bits.
+P2     Apply state written by older passes, check hazards and the MSHR
+       file, choose a victim and decide. Allocations and merges go to the
+       MSHR file at the end of this cycle.
+P3     Read the data columns and the byte-valid row. Update LRU. Report
+       the outcome to the replay queue and return unused credits.
+P4     Write tag state. Merge store or fill data, send a dirty victim to
+       the write-back buffer, send the first response beat, accept a fill.
+P5     Write merged data and byte-valid bits. Send the second beat of a
+       two-half load. Free the MSHR of a fill.
+=====  =================================================================
+
+We write tag state at P4 rather than P3, because a partial store only learns
+whether its sector became full once the byte-valid row has been read.
+
+Storage
+-------
+
+================  ==========================================  =====================
+Array             Organization                                Wrapper
+================  ==========================================  =====================
+Data              4 sector columns of 1,024 x 256 b, row =    ``rl_ram_sp`` each
+                  {set, way}
+Byte valid        1,024 x 128 b, one row per line             ``rl_ram_sp``
+Tags and state    64 x (16 x 42 b), one way written per pass  ``rl_ram_1r1w``
+Pseudo-LRU        64 x 15 b                                   flops
+Replay queue      48 descriptors of 74 b plus 18 b of state   flops
+Store payloads    4 x (1,024 b data + 128 b mask)             flops
+================  ==========================================  =====================
+
+A way keeps a 25-bit tag, per-sector valid, full and dirty bits, a window bit
+and a 4-bit generation. Window and generation are written as zero until the
+system-scope unit exists. A line is present when its tag matches and at least
+one sector is valid. The byte-valid bits of a sector mean something only while
+the sector is valid and not full.
+
+Slots and response beats
+------------------------
+
+The single-port macros have no byte mask, so a store or fill reads its sectors
+at P3, merges at P4 and writes at P5. A P5 write and the P3 read of the pass
+two behind it would land on one macro in the same cycle. P0 therefore refuses
+a candidate whose P3 reads overlap the P5 writes reserved by the pass now in
+P2. The reservation is made at issue from the request type (a store writes its
+sectors and the byte-valid row, a fill writes its sectors), so it does not
+depend on P2's decision. An allocation that evicts a dirty victim reads every
+column at P3, which P0 could not know, so P2 replays it when the pass two
+ahead writes anything.
+
+Responses leave from one register, the first beat loaded at P4 and the second
+at P5. A pass issued one cycle after a two-beat load would collide with that
+load's second beat, so P0 holds back any request with a response while the
+pass in P1 reserved two beats. Loads only need the data arrays for reads, so
+a stream of four-sector hits issues every other cycle and a stream of
+one-sector hits every cycle.
+
+Each tile has ``XRSP_DEPTH`` credits. P0 issues a request only when its tile
+has a credit for every beat it may send, and subtracts them. P3 returns the
+beats the pass did not use (all of them for a replay, one of two for an error
+response). ``i_rsp_credit`` returns one per beat that left the crossbar queue.
+``o_rsp_room`` is high while two credits are left.
+
+State bypass
+------------
+
+A pass reads its tag row at P0 and decides at P2, and the older passes in
+between may have written the row. P2 overlays the writes of the passes in P3,
+P4 and P5 and of the one that just left P5 (four records), and the LRU updates
+of the passes in P3 and P4. A written way takes the record's state, and its
+tag match becomes the precomputed "same line" flag of that pass, because every
+pass writes its own line.
+
+The records of P3 and P4 carry a store's fullness as it was before the merge.
+Only a pass to the same line could care, and such a pass replays on the
+conflict anyway.
+
+Decisions
+---------
+
+P2 takes the first case that applies.
+
+#. A fill always proceeds. Sectors fetched without error become valid and
+   full, the others are left as they were.
+#. A load marked with a read error, or an atomic, gets one error beat.
+#. A same-line conflict or an older queue entry for the line replays.
+#. A line in the write-back buffer waits for its write response.
+#. A pending MSHR for the line: a load whose missing sectors it does not cover
+   merges them while the MSHR still accepts merges. Either way the request
+   waits for that MSHR.
+#. A present line: a load with every sector full hits, and a store writes.
+#. A load that misses sectors of a present line allocates an MSHR on the same
+   way for the span of its missing sectors.
+#. Otherwise we need a victim. A store takes a clean or invalid victim and
+   writes without a fetch. A load, or a store that can only get a dirty
+   victim, allocates an MSHR for the span of its sectors, and a dirty victim
+   also takes a write-back entry.
+
+A request that waits goes back to the replay queue (steps 3 to 5, 7 and 8)
+and hits when it replays after its fill.
+
+Victims
+-------
+
+The victim is the lowest invalid way, else the tree pseudo-LRU way, chosen
+only among ways that neither an MSHR holds (``o_lookup_held_ways``) nor an
+older pass in P3 to P5 uses. A store prefers clean ways. If no way is left the
+miss replays, at once when a pass ahead was using a way, else after the next
+MSHR or write-back release.
+
+The allocating pass reads the victim line and its byte-valid row at P3 and
+hands them to the MSHR file at P4. Strobes are all ones for full dirty
+sectors, the byte-valid bits for partial dirty sectors, and zero for clean
+sectors.
+
+Where requests meet
+-------------------
+
+Two passes conflict when they are to one line and either of them writes
+(a store, a fill or an atomic). The older pass's own outcome does not matter.
+
+=============================================  =================================================
+Case                                           Outcome
+=============================================  =================================================
+Load behind a load of the same line            No conflict. Both go on, and the second sees the
+                                               first's MSHR through the lookup.
+Any pass behind a store or fill of its line    Replays, ready at once. The older pass is gone
+in P3 to P5                                    from P5 before the replay reaches P2.
+Store behind a load of its line in P3 to P5    Replays, and is queued behind the load if the
+                                               load waits.
+New request with an entry for its line in      Replays and joins the end of that line's chain.
+the replay queue
+Request to a line that an older pass is        Replays. The victim line is compared with
+evicting in P3 to P5                           every request at P2.
+Request to a line in the write-back buffer     Waits for that entry's write response.
+Request to a line with a pending MSHR          Load merges missing sectors if allowed, then
+                                               every request waits for the fill.
+Miss whose only free way is used by an older   Replays, ready at once.
+pass
+Miss with every MSHR busy, or a dirty victim   Waits for the next fill or write-back release.
+and every write-back entry busy
+Allocation with a dirty victim when the pass   Replays, ready at once.
+two ahead writes the arrays
+Fill whose line has waiting requests           Proceeds. Its MSHR is freed at P5 and the
+                                               waiting entries become ready.
+Two fills                                      One in P1 to P4 at a time, since the fill stays
+                                               on ``o_fill`` until P4.
+Store, fill and P3 read on one macro           Prevented at P0 by the slot reservation.
+=============================================  =================================================
+
+Replay queue
+------------
+
+The queue holds ``L2_REPLAY`` (48) descriptors. An entry carries the request
+header, its tile and its payload index, a wait cause (none, an MSHR index, a
+write-back index, or any release), an error flag, and a link to the entry
+ahead of it on the same line. Entries of one line form a chain in arrival
+order, and only the head of a chain is released. An entry stays in place while
+it is issued, and P3 either frees it or gives it a new cause. A replay that
+fails again therefore keeps its position, so a younger request to the line can
+never overtake it.
+
+An entry becomes ready when its cause clears:
+
+* a fill done at P5 for its MSHR (a load whose sectors had a read error is
+  marked to answer with an error instead),
+* a write response for its write-back entry,
+* any fill done or write-back release for a resource wait.
+
+A cause decided at P2 is recorded at P3, so a release in either of those two
+cycles would be missed. The queue compares every new cause with the releases
+of the current and previous cycle and makes the entry ready at once if one
+matches.
+
+Among ready chain heads whose tile has credits and whose slots are free, a
+round-robin pointer picks one a cycle.
+
+The bank input takes a new beat only while at least five entries are free.
+At most two beats in the input FIFO and three new requests in P1 to P3 can
+still need an entry, so the queue cannot overflow.
+
+Input and payload buffer
+------------------------
+
+Crossbar beats enter a two-entry FIFO, so ``o_req_ready`` comes from flops
+and one request a cycle can flow. Store and atomic beats go into one of
+``L2_PAYLOAD`` (4) payload entries. The first beat of a two-beat store is
+written as soon as an entry is free, and the request is offered to P0 once
+its last beat is at the head. Loads never wait for a payload entry, but they
+can wait behind a store at the head of the FIFO. A payload entry is freed at
+P4 of the pass that writes it, or of the error response of an atomic.
+
+Fills and read errors
+---------------------
+
+The pipeline takes a fill from ``o_fill`` at P0 but accepts it only at P4,
+where the fill data is merged. Only one fill is in P1 to P4 at a time. The
+merge keeps every byte that is already valid (a full sector, or the
+byte-valid bits of a partial one), so dirty bytes survive. A sector fetched
+with an error installs nothing. Every queued load waiting on that MSHR whose
+sectors include it answers once with ``err`` and no data, and is not
+refetched.
+
+Known limits
+------------
+
+A store that can only find a dirty victim fetches its sectors before writing,
+because ``i_alloc`` cannot reserve a write-back entry without an MSHR fetch.
+Entries of one line are released one at a time, so several loads waiting on
+one fill finish about four cycles apart. Atomics get one error beat until
+``rl_l2_atom`` is built.
+
+Unit tests
+----------
+
+``dv/unit/l2/run.py`` builds the bank with Verilator and runs the cocotb
+tests in ``test_l2_bank.py``. An AxiRam serves DRAM with a fixed per-burst
+latency, and read errors are injected by sector. The model is a byte image of
+memory updated in the order the bank accepts requests, which is exact because
+the bank keeps that order per line.
+
+============================  =============================================
+Test                          Covers
+============================  =============================================
+test_hits_and_misses          Random misses, then full-line hits
+test_merging                  Sector merges into a pending MSHR
+test_partial_store_then_read  Partial store then fetch and merge, and two
+                              partial stores that make a sector full
+test_dirty_eviction           Strobed write-back of dirty partial lines,
+                              then re-read
+test_victim_in_use            Store hit on the only free way followed by a
+                              miss to its set
+test_read_errors              Error beats, err responses, error event
+test_atomic_error             Atomics answered with one error beat
+test_replay_pressure          600 mixed requests at 60-cycle latency, the
+                              replay queue full
+test_random_mix               3,000 loads, stores and atomics on 40 lines in
+                              two sets
+test_hit_bandwidth            Four-sector hits at 2 cycles each, one-sector
+                              hits at 1 cycle each (10% margin)
+============================  =============================================

@@ -1,0 +1,665 @@
+"""Unit tests for the L1 tile against a behavioural crossbar and L2.
+
+The model applies every store and atomic in CU acceptance order, so each load
+must return the bytes the memory held when the tile accepted it.
+"""
+
+import os
+import random
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+OP_LOAD, OP_STORE, OP_ATOMIC, OP_FENCE = 0, 1, 2, 3
+SCOPE_WG, SCOPE_DEVICE, SCOPE_SYSTEM = 0, 1, 2
+SEM_RELAXED, SEM_ACQUIRE, SEM_RELEASE, SEM_ACQ_REL = 0, 1, 2, 3
+AOP_ADD, AOP_XCHG = 0, 8
+ERR_MALFORMED = 1
+N_WARP = 48
+N_BANK = 4
+
+
+def bank_of(laddr):
+    fold = 0
+    for pair in range(33 // 2):
+        fold ^= (laddr >> (2 * pair)) & 3
+    return fold ^ ((laddr >> 32) & 1)
+
+
+def line_addr(laddr):
+    return laddr << 7
+
+
+def half_mask(half):
+    return 0b1100 if half else 0b0011
+
+
+def halves_of(sectors):
+    return [half for half in (0, 1) if sectors & half_mask(half)]
+
+
+class Memory:
+    """Byte memory with a fixed pattern for bytes never written."""
+
+    def __init__(self):
+        self.lines = {}
+
+    def line(self, laddr):
+        if laddr not in self.lines:
+            base = laddr * 128
+            self.lines[laddr] = bytearray(((base + i) * 2654435761 >> 11) & 0xFF for i in range(128))
+        return self.lines[laddr]
+
+    def beat(self, laddr, half):
+        return int.from_bytes(self.line(laddr)[64 * half:64 * half + 64], "little")
+
+    def write(self, laddr, half, be, data):
+        line = self.line(laddr)
+        raw = data.to_bytes(64, "little")
+        for byte in range(64):
+            if (be >> byte) & 1:
+                line[64 * half + byte] = raw[byte]
+
+
+def apply_atomic(mem, laddr, half, be, data, aop, asize):
+    """Perform one atomic and return the old word placed in a beat."""
+    width = 8 if asize else 4
+    offset = (be & -be).bit_length() - 1
+    line = mem.line(laddr)
+    base = 64 * half + offset
+    old = int.from_bytes(line[base:base + width], "little")
+    operand = (data >> (8 * offset)) & ((1 << (8 * width)) - 1)
+    if aop == AOP_ADD:
+        new = (old + operand) & ((1 << (8 * width)) - 1)
+    elif aop == AOP_XCHG:
+        new = operand
+    else:
+        raise ValueError(aop)
+    line[base:base + width] = new.to_bytes(width, "little")
+    return old << (8 * offset), offset, width
+
+
+class Request:
+    def __init__(self, warp, tag, op, laddr, sectors, scope=SCOPE_WG, sem=SEM_RELAXED,
+                 aop=0, asize=0, beats=None, kind="ok", cause_addr=None):
+        self.warp = warp
+        self.tag = tag
+        self.op = op
+        self.laddr = laddr
+        self.sectors = sectors
+        self.scope = scope
+        self.sem = sem
+        self.aop = aop
+        self.asize = asize
+        self.beats = beats or [(0, 1, 0, 0)]
+        self.kind = kind
+        self.addr = line_addr(laddr) if cause_addr is None else cause_addr
+
+
+class Env:
+    def __init__(self, dut, seed=1, latency=(4, 30), xreq_ready_prob=0.9, gap_prob=0.1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.mem = Memory()
+        self.shadow = Memory()
+        self.latency = latency
+        self.xreq_ready_prob = xreq_ready_prob
+        self.gap_prob = gap_prob
+        self.poison = set()
+        self.cu_queue = deque()
+        self.cu_beat = 0
+        self.presenting = False
+        self.expect = {}
+        self.err_events = deque()
+        self.bank_queues = [deque() for _ in range(N_BANK)]
+        self.bank_time = [0] * N_BANK
+        self.rsp_current = None
+        self.xreq_beats = []
+        self.cycle = 0
+        self.fills = []
+        self.responses = 0
+        self.flash_at = set()
+        self.hold_cycles = 0
+        self.stall_cycles = 0
+        self.max_outstanding_fills = 0
+        self.errors = []
+
+    # Stimulus
+    def free_key(self):
+        while True:
+            key = (self.rng.randrange(N_WARP), self.rng.randrange(256))
+            if key not in self.expect and all((r.warp, r.tag) != key for r in self.cu_queue):
+                return key
+
+    def send(self, req):
+        self.cu_queue.append(req)
+
+    def load(self, laddr, sectors, scope=SCOPE_WG, key=None):
+        warp, tag = key or self.free_key()
+        self.send(Request(warp, tag, OP_LOAD, laddr, sectors, scope=scope))
+
+    def store(self, laddr, sectors, fill_be=None, sem=SEM_RELAXED, key=None):
+        warp, tag = key or self.free_key()
+        beats = []
+        halves = halves_of(sectors)
+        for index, half in enumerate(halves):
+            lanes = 0
+            for sector in (0, 1):
+                if sectors & (1 << (2 * half + sector)):
+                    lanes |= ((1 << 32) - 1) << (32 * sector)
+            be = lanes if fill_be is None else fill_be & lanes
+            data = self.rng.getrandbits(512)
+            beats.append((half, int(index == len(halves) - 1), be, data))
+        kind = "ok" if sem == SEM_RELAXED else "refused"
+        self.send(Request(warp, tag, OP_STORE, laddr, sectors, sem=sem, beats=beats, kind=kind))
+
+    def atomic(self, laddr, sector, word, aop=AOP_ADD, asize=0, key=None):
+        warp, tag = key or self.free_key()
+        width = 8 if asize else 4
+        half = sector >> 1
+        offset = 32 * (sector & 1) + width * word
+        be = ((1 << width) - 1) << offset
+        data = self.rng.getrandbits(512)
+        self.send(Request(warp, tag, OP_ATOMIC, laddr, 1 << sector, aop=aop, asize=asize,
+                          beats=[(half, 1, be, data)]))
+
+    # Cycle loop
+    async def run(self, cycles=None, until_idle=True, limit=200000):
+        start = self.cycle
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            self.step()
+            if self.errors:
+                raise AssertionError("; ".join(self.errors[:5]))
+            if cycles is not None and self.cycle - start >= cycles:
+                return
+            if until_idle and cycles is None and self.idle():
+                return
+            if self.cycle - start > limit:
+                raise AssertionError(f"no progress, {len(self.expect)} requests outstanding")
+
+    def idle(self):
+        return (not self.cu_queue and not self.expect and not any(self.bank_queues)
+                and self.rsp_current is None and not self.err_events)
+
+    def step(self):
+        dut = self.dut
+        self.cycle += 1
+        dut.i_flash_inval.value = int(self.cycle in self.flash_at)
+        self.monitor_rsp()
+        self.monitor_err()
+        self.drive_cu()
+        self.serve_xreq()
+        self.drive_xrsp()
+        if int(dut.o_hold_busy.value):
+            self.hold_cycles += 1
+
+    def drive_cu(self):
+        dut = self.dut
+        ready = int(dut.o_cu_req_ready.value)
+        if not self.cu_queue or (not self.presenting and self.rng.random() < self.gap_prob):
+            dut.i_cu_req_valid.value = 0
+            return
+        req = self.cu_queue[0]
+        half, last, be, data = req.beats[self.cu_beat]
+        dut.i_cu_req_valid.value = 1
+        dut.i_cu_req_warp.value = req.warp
+        dut.i_cu_req_tag.value = req.tag
+        dut.i_cu_req_op.value = req.op
+        dut.i_cu_req_aop.value = req.aop
+        dut.i_cu_req_asize.value = req.asize
+        dut.i_cu_req_scope.value = req.scope
+        dut.i_cu_req_sem.value = req.sem
+        dut.i_cu_req_addr.value = line_addr(req.laddr)
+        dut.i_cu_req_sectors.value = req.sectors
+        dut.i_cu_req_half.value = half
+        dut.i_cu_req_last.value = last
+        dut.i_cu_req_be.value = be
+        dut.i_cu_req_data.value = data
+        self.presenting = not ready
+        if not ready:
+            self.stall_cycles += 1
+            return
+        self.cu_beat += 1
+        if self.cu_beat == len(req.beats):
+            self.cu_beat = 0
+            self.cu_queue.popleft()
+            self.accept(req)
+
+    def accept(self, req):
+        key = (req.warp, req.tag)
+        if key in self.expect:
+            self.errors.append(f"test reused key {key}")
+        if req.kind != "ok":
+            self.expect[key] = deque([("err", None)])
+            if req.kind == "malformed":
+                self.err_events.append(req.addr)
+            return
+        if req.op == OP_LOAD and req.laddr in self.poison:
+            self.expect[key] = deque([("err", None)])
+        elif req.op == OP_LOAD:
+            beats = deque()
+            poisoned = False
+            for half in halves_of(req.sectors):
+                beats.append(("load", (half, self.shadow.beat(req.laddr, half),
+                                       req.sectors & half_mask(half), poisoned)))
+            self.expect[key] = beats
+        elif req.op == OP_STORE:
+            for half, _, be, data in req.beats:
+                self.shadow.write(req.laddr, half, be, data)
+            self.expect[key] = deque([("ack", None)])
+        else:
+            half, _, be, data = req.beats[0]
+            old, offset, width = apply_atomic(self.shadow, req.laddr, half, be, data,
+                                              req.aop, req.asize)
+            self.expect[key] = deque([("atomic", (half, old, offset, width))])
+
+    def monitor_rsp(self):
+        dut = self.dut
+        if not int(dut.o_cu_rsp_valid.value):
+            return
+        self.responses += 1
+        key = (int(dut.o_cu_rsp_warp.value), int(dut.o_cu_rsp_tag.value))
+        half = int(dut.o_cu_rsp_half.value)
+        err = int(dut.o_cu_rsp_err.value)
+        last = int(dut.o_cu_rsp_last.value)
+        data = int(dut.o_cu_rsp_data.value)
+        if key not in self.expect:
+            self.errors.append(f"cycle {self.cycle}: response for idle key {key}")
+            return
+        beats = self.expect[key]
+        kind, info = beats.popleft()
+        if not beats:
+            del self.expect[key]
+        final = not beats
+        if last != int(final):
+            self.errors.append(f"cycle {self.cycle}: key {key} last={last}, expected {int(final)}")
+        if kind == "err":
+            if not err:
+                self.errors.append(f"cycle {self.cycle}: key {key} expected an error response")
+        elif kind == "ack":
+            if err:
+                self.errors.append(f"cycle {self.cycle}: key {key} store acknowledged with error")
+        elif kind == "atomic":
+            ahalf, old, offset, width = info
+            mask = ((1 << (8 * width)) - 1) << (8 * offset)
+            if err or half != ahalf or (data & mask) != old:
+                self.errors.append(f"cycle {self.cycle}: key {key} atomic returned "
+                                   f"{(data & mask) >> (8 * offset):#x}, expected {old >> (8 * offset):#x}")
+        else:
+            ehalf, expected, sectors, poisoned = info
+            if half != ehalf:
+                self.errors.append(f"cycle {self.cycle}: key {key} half {half}, expected {ehalf}")
+            if err != int(poisoned):
+                self.errors.append(f"cycle {self.cycle}: key {key} err={err}, expected {int(poisoned)}")
+            if not poisoned:
+                mask = 0
+                for sector in (0, 1):
+                    if sectors & (1 << (2 * ehalf + sector)):
+                        mask |= ((1 << 256) - 1) << (256 * sector)
+                if (data & mask) != (expected & mask):
+                    self.errors.append(f"cycle {self.cycle}: key {key} load data mismatch "
+                                       f"half {half} sectors {sectors:#x}")
+
+    def monitor_err(self):
+        dut = self.dut
+        if not int(dut.o_err_valid.value):
+            return
+        addr = int(dut.o_err_addr.value)
+        cause = int(dut.o_err_cause.value)
+        if not self.err_events:
+            self.errors.append(f"cycle {self.cycle}: unexpected error event {addr:#x}")
+            return
+        expected = self.err_events.popleft()
+        if cause != ERR_MALFORMED or addr != expected:
+            self.errors.append(f"cycle {self.cycle}: error event {cause} {addr:#x}, expected {expected:#x}")
+
+    # Behavioural crossbar and L2
+    def serve_xreq(self):
+        dut = self.dut
+        ready = [int(self.rng.random() < self.xreq_ready_prob) for _ in range(N_BANK)]
+        dut.i_xreq_ready.value = sum(bit << bank for bank, bit in enumerate(ready))
+        if not int(dut.o_xreq_valid.value):
+            return
+        bank = int(dut.o_xreq_bank.value)
+        if not ready[bank]:
+            return
+        beat = {name: int(getattr(dut, "o_xreq_" + name).value)
+                for name in ("warp", "tag", "fill", "mshr", "op", "aop", "asize", "scope", "sem",
+                             "laddr", "sectors", "half", "last", "be", "data")}
+        if bank != bank_of(beat["laddr"]):
+            self.errors.append(f"cycle {self.cycle}: request for line {beat['laddr']:#x} sent to bank {bank}")
+        self.xreq_beats.append(beat)
+        if beat["last"]:
+            beats, self.xreq_beats = self.xreq_beats, []
+            self.perform(bank, beats)
+
+    def perform(self, bank, beats):
+        head = beats[0]
+        laddr = head["laddr"]
+        ident = dict(warp=head["warp"], tag=head["tag"], fill=head["fill"], mshr=head["mshr"],
+                     op=head["op"])
+        out = []
+        if head["op"] == OP_LOAD:
+            if head["fill"]:
+                self.fills.append((self.cycle, laddr, head["sectors"], head["mshr"]))
+            poisoned = laddr in self.poison
+            halves = halves_of(head["sectors"])
+            if poisoned and (not head["fill"] or self.rng.random() < 0.5):
+                halves = halves[:1]
+            for index, half in enumerate(halves):
+                data = self.rng.getrandbits(512) if poisoned else self.mem.beat(laddr, half)
+                out.append(dict(ident, half=half, err=int(poisoned),
+                                last=int(index == len(halves) - 1), data=data))
+        elif head["op"] == OP_STORE:
+            for beat in beats:
+                self.mem.write(laddr, beat["half"], beat["be"], beat["data"])
+            out.append(dict(ident, half=0, err=0, last=1, data=self.rng.getrandbits(512)))
+        elif head["op"] == OP_ATOMIC:
+            old, _, _ = apply_atomic(self.mem, laddr, head["half"], head["be"], head["data"],
+                                     head["aop"], head["asize"])
+            out.append(dict(ident, half=head["half"], err=0, last=1, data=old))
+        else:
+            self.errors.append(f"cycle {self.cycle}: unexpected crossbar op {head['op']}")
+        when = max(self.bank_time[bank], self.cycle + self.rng.randint(*self.latency))
+        self.bank_time[bank] = when
+        for beat in out:
+            self.bank_queues[bank].append((when, beat))
+
+    def drive_xrsp(self):
+        dut = self.dut
+        if self.rsp_current is None:
+            ready_banks = [bank for bank in range(N_BANK)
+                           if self.bank_queues[bank] and self.bank_queues[bank][0][0] <= self.cycle]
+            if ready_banks:
+                bank = self.rng.choice(ready_banks)
+                self.rsp_current = self.bank_queues[bank].popleft()[1]
+        if self.rsp_current is None:
+            dut.i_xrsp_valid.value = 0
+            return
+        beat = self.rsp_current
+        dut.i_xrsp_valid.value = 1
+        for name in ("warp", "tag", "fill", "mshr", "op", "half", "err", "last", "data"):
+            getattr(dut, "i_xrsp_" + name).value = beat[name]
+        if int(dut.o_xrsp_ready.value):
+            self.rsp_current = None
+
+
+async def start(dut, seed=1, **kwargs):
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    env = Env(dut, seed=seed, **kwargs)
+    dut.i_rst_n.value = 0
+    dut.i_init_done.value = 0
+    dut.i_flash_inval.value = 0
+    dut.i_cu_req_valid.value = 0
+    dut.i_xrsp_valid.value = 0
+    dut.i_xreq_ready.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    for _ in range(5):
+        await RisingEdge(dut.i_clk)
+        assert not int(dut.o_cu_req_ready.value), "request port ready before init done"
+    dut.i_init_done.value = 1
+    return env
+
+
+def fills_for(env, laddr):
+    return [fill for fill in env.fills if fill[1] == laddr]
+
+
+@cocotb.test()
+async def test_hit_after_miss(dut):
+    env = await start(dut)
+    line = 0x1234
+    env.load(line, 0b1111)
+    await env.run()
+    assert len(fills_for(env, line)) == 1
+    env.load(line, 0b0110)
+    env.load(line, 0b1000)
+    await env.run()
+    assert len(fills_for(env, line)) == 1, "resident line fetched again"
+    env.load(line, 0b0001, scope=SCOPE_DEVICE)
+    await env.run()
+    assert len(fills_for(env, line)) == 1, "device load allocated"
+    env.load(line, 0b0011)
+    await env.run()
+    assert len(fills_for(env, line)) == 2, "device load did not invalidate"
+    assert fills_for(env, line)[-1][2] == 0b0001, "refetch should cover the invalidated sector only"
+
+
+@cocotb.test()
+async def test_store_invalidates(dut):
+    env = await start(dut)
+    line = 0x40
+    env.load(line, 0b1111)
+    await env.run()
+    env.store(line, 0b0110)
+    env.load(line, 0b1111)
+    env.atomic(line, 3, 2, aop=AOP_ADD)
+    env.atomic(line, 0, 1, aop=AOP_XCHG, asize=1)
+    env.load(line, 0b1001)
+    await env.run()
+    fills = fills_for(env, line)
+    assert [fill[2] for fill in fills] == [0b1111, 0b0110, 0b1001], fills
+
+
+@cocotb.test()
+async def test_merge_eight(dut):
+    env = await start(dut, latency=(200, 200))
+    line = 0x777
+    for warp in range(10):
+        env.load(line, 0b0001, key=(warp, warp))
+    await env.run()
+    fills = fills_for(env, line)
+    assert len(fills) == 1, f"expected one fetch, got {fills}"
+    assert env.stall_cycles > 0, "a tenth merge should stall on a full merge list"
+
+
+@cocotb.test()
+async def test_stale_and_holding(dut):
+    env = await start(dut, latency=(60, 60))
+    line = 0x2A5
+    for warp in range(8):
+        env.load(line, 0b0011, key=(warp, 1))
+    env.store(line, 0b0001, key=(20, 2))
+    env.load(line, 0b0011, key=(21, 3))
+    await env.run()
+    fills = fills_for(env, line)
+    assert len(fills) == 2, fills
+    assert fills[0][3] != fills[1][3], "a stale MSHR took a new merge"
+    assert env.hold_cycles > 0, "younger fill never waited in the holding buffer"
+    env.load(line, 0b0010)
+    await env.run()
+    assert len(fills_for(env, line)) == 2, "the younger fill was not installed"
+
+
+@cocotb.test()
+async def test_error_fill(dut):
+    env = await start(dut)
+    line = 0x3C1
+    env.poison.add(line)
+    for warp in range(4):
+        env.load(line, 0b1100, key=(warp, 7))
+    await env.run()
+    env.load(line, 0b0100)
+    await env.run()
+    assert len(fills_for(env, line)) == 2, "an error fill was installed"
+
+
+@cocotb.test()
+async def test_refused_requests(dut):
+    env = await start(dut)
+    line = 0x55
+    bad = []
+
+    def add(op, sectors, beats, kind, **fields):
+        warp, tag = env.free_key()
+        warp = fields.pop("warp", warp)
+        bad.append(Request(warp, tag, op, line, sectors, beats=beats, kind=kind, **fields))
+
+    full = (1 << 64) - 1
+    add(5, 0b0001, None, "malformed")
+    add(OP_LOAD, 0b0000, None, "malformed")
+    add(OP_LOAD, 0b0001, None, "malformed", scope=3)
+    add(OP_LOAD, 0b0001, None, "malformed", warp=50)
+    add(OP_LOAD, 0b0001, None, "malformed", sem=SEM_RELEASE)
+    add(OP_STORE, 0b0001, [(0, 1, full, 0)], "malformed")
+    add(OP_STORE, 0b0101, [(0, 0, 0xF, 0), (1, 1, 0xF << 32, 0)], "malformed")
+    add(OP_STORE, 0b0001, [(0, 1, 0xF, 0)], "malformed", sem=SEM_ACQUIRE)
+    add(OP_STORE, 0b1000, [(0, 1, 0, 0)], "malformed")
+    add(OP_ATOMIC, 0b0001, [(0, 1, 0xFF, 0)], "malformed")
+    add(OP_ATOMIC, 0b0001, [(0, 1, 0xF << 2, 0)], "malformed")
+    add(OP_ATOMIC, 0b0011, [(0, 1, 0xF, 0)], "malformed")
+    add(OP_ATOMIC, 0b0001, [(0, 1, 0xFF, 0)], "malformed", aop=10, asize=1)
+    add(OP_ATOMIC, 0b0001, [(0, 1, 0xF, 0)], "malformed", aop=13)
+    add(OP_FENCE, 0b0000, None, "malformed")
+    add(OP_FENCE, 0b0000, None, "refused", sem=SEM_ACQ_REL, scope=SCOPE_DEVICE)
+    add(OP_LOAD, 0b0001, None, "refused", sem=SEM_ACQUIRE)
+    add(OP_STORE, 0b0101, [(0, 0, 0xF, 0), (1, 1, 0xF, 0)], "refused", sem=SEM_RELEASE)
+    add(OP_ATOMIC, 0b0010, [(0, 1, 0xF << 40, 0)], "refused", sem=SEM_ACQ_REL)
+    for req in bad:
+        env.send(req)
+    env.load(line, 0b1111)
+    await env.run()
+    assert len(env.fills) == 1, "a refused request reached the crossbar"
+
+
+@cocotb.test()
+async def test_flash_invalidate(dut):
+    env = await start(dut, latency=(40, 40))
+    line = 0x99
+    env.load(line, 0b1111)
+    await env.run()
+    env.flash_at.add(env.cycle + 2)
+    await env.run(cycles=5)
+    env.load(line, 0b0001)
+    await env.run(cycles=10, until_idle=False)
+    env.flash_at.add(env.cycle + 1)
+    env.load(line, 0b0001)
+    await env.run()
+    fills = fills_for(env, line)
+    assert len(fills) == 3, f"flash left data or a pending fill valid: {fills}"
+    env.load(line, 0b0001)
+    await env.run()
+    assert len(fills_for(env, line)) == 3, "the fresh fill was not installed"
+
+
+@cocotb.test()
+async def test_full_mshr_file(dut):
+    env = await start(dut, latency=(150, 150))
+    for index in range(40):
+        env.load(0x1000 + index, 0b0001)
+    await env.run()
+    assert len(env.fills) == 40
+    assert env.stall_cycles > 0
+
+
+@cocotb.test()
+async def test_hit_throughput(dut):
+    env = await start(dut, gap_prob=0.0)
+    lines = [0x500 + index for index in range(16)]
+    for line in lines:
+        env.load(line, 0b1111)
+    await env.run()
+    for sectors, floor in ((0b0001, 0.9), (0b1111, 0.9)):
+        for index in range(400):
+            env.load(lines[index % len(lines)], sectors)
+        first, beats = env.cycle, env.responses
+        await env.run()
+        rate = (env.responses - beats) / (env.cycle - first)
+        dut._log.info("hits with sectors %#x: %.2f response beats a cycle", sectors, rate)
+        assert rate >= floor, f"hit rate {rate:.2f} below {floor}"
+    assert len(env.fills) == len(lines)
+
+
+def random_traffic(env, count, lines, poison_rate=0.0):
+    for line in lines:
+        if env.rng.random() < poison_rate:
+            env.poison.add(line)
+    for _ in range(count):
+        line = env.rng.choice(lines)
+        roll = env.rng.random()
+        sectors = env.rng.randrange(1, 16)
+        if roll < 0.55:
+            env.load(line, sectors)
+        elif roll < 0.63:
+            env.load(line, sectors, scope=env.rng.choice([SCOPE_DEVICE, SCOPE_SYSTEM]))
+        elif roll < 0.85:
+            env.store(line, sectors, fill_be=env.rng.getrandbits(64))
+        elif roll < 0.95:
+            asize = env.rng.randrange(2)
+            env.atomic(line, env.rng.randrange(4), env.rng.randrange(4 if asize else 8),
+                       aop=env.rng.choice([AOP_ADD, AOP_XCHG]), asize=asize)
+        else:
+            warp, tag = env.free_key()
+            env.send(Request(warp, tag, OP_FENCE, line, 0, sem=SEM_RELEASE, kind="refused"))
+
+
+def random_lines(rng):
+    # Twelve lines in each of two sets force evictions, the rest spread out
+    lines = [(tag << 6) | s for s in (3, 17) for tag in rng.sample(range(1, 4096), 12)]
+    return lines + [rng.getrandbits(33) for _ in range(16)]
+
+
+@cocotb.test()
+async def test_random(dut):
+    seed = int(os.environ.get("L1_SEED", "7"))
+    count = int(os.environ.get("L1_COUNT", "3000"))
+    env = await start(dut, seed=seed, latency=(3, 80), xreq_ready_prob=0.7, gap_prob=0.05)
+    lines = random_lines(env.rng)
+    random_traffic(env, count, lines, poison_rate=0.05)
+    for flash in range(5):
+        env.flash_at.add(env.rng.randrange(50, 20 * count))
+    await env.run()
+    dut._log.info("random: %d responses, %d fills, %d holding cycles, %d stall cycles",
+                  env.responses, len(env.fills), env.hold_cycles, env.stall_cycles)
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    env = await start(dut, seed=3, latency=(10, 60))
+    lines = random_lines(env.rng)
+    random_traffic(env, 400, lines)
+    await env.run(cycles=300, until_idle=False)
+    dut.i_rst_n.value = 0
+    await RisingEdge(dut.i_clk)
+    await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    dut.i_cu_req_valid.value = 0
+    dut.i_xrsp_valid.value = 0
+    # Both sides abandon what was open, so start from an empty model
+    env = Env(dut, seed=4, latency=(10, 60))
+    env.mem, env.shadow = Memory(), Memory()
+    random_traffic(env, 400, lines)
+    await env.run()
+
+
+def test_l1_runner():
+    """Build and run with Verilator (called by pytest or directly)."""
+    from cocotb_tools.check_results import get_results
+    from cocotb_tools.runner import get_runner
+
+    root = Path(__file__).resolve().parents[3]
+    sources = [root / "rtl" / "rl_pkg.sv", *sorted((root / "rtl" / "common").glob("*.sv")),
+               *sorted((root / "rtl" / "l1").glob("*.sv")), Path(__file__).with_name("tb_l1.sv")]
+    build = Path(os.environ.get("SIM_BUILD", "sim_build")).resolve()
+    runner = get_runner("verilator")
+    runner.build(sources=sources, hdl_toplevel="tb_l1", build_dir=build,
+                 always=os.environ.get("L1_REBUILD", "1") == "1",
+                 build_args=["--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM", "--x-assign", "unique",
+                             "--x-initial", "unique", "-j", "4"],
+                 timescale=("1ns", "1ps"))
+    results = runner.test(hdl_toplevel="tb_l1", test_module="test_l1", build_dir=build,
+                test_dir=build, plusargs=["+verilator+rand+reset+2"],
+                extra_env={"PYTHONPATH": str(Path(__file__).parent)},
+                testcase=os.environ.get("L1_TESTCASE") or None)
+    total, failed = get_results(results)
+    assert total > 0 and failed == 0, f"{failed} of {total} tests failed"
+
+
+if __name__ == "__main__":
+    test_l1_runner()

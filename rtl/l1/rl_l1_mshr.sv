@@ -1,0 +1,320 @@
+// MSHR file of an L1 tile. An entry tracks one line fetch: the sectors still
+// pending, those made stale by a later write or flash invalidate, those that
+// came back with an error, the way it holds and up to eight merged loads.
+// Entries for one line form a chain on one way, and a younger entry is blocked
+// until the one ahead of it retires. Once nothing is pending the merged loads
+// replay one a cycle, and the entry retires when its last replay reads the array.
+module rl_l1_mshr
+  import rl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Lookup by the request in P1
+    input  logic [  LADDR_W-1:0] i_look_laddr,
+    input  logic [ N_SECTOR-1:0] i_look_missing,
+    output logic                 o_look_busy,
+    output logic [ L1_WAY_W-1:0] o_look_way,
+    output logic                 o_look_merge,
+    output logic                 o_look_full,
+    output logic [  L1_WAYS-1:0] o_look_reserved,
+    output logic                 o_free,
+    output logic [L1_MSHR_W-1:0] o_free_idx,
+
+    // Updates when P1 fires
+    input logic                 i_alloc,
+    input logic                 i_merge,
+    input logic                 i_inval,
+    input logic [   WARP_W-1:0] i_warp,
+    input logic [    TAG_W-1:0] i_tag,
+    input logic [ N_SECTOR-1:0] i_sectors,
+    input logic [ L1_WAY_W-1:0] i_alloc_way,
+    input logic                 i_retire,
+    input logic [L1_MSHR_W-1:0] i_retire_idx,
+    input logic                 i_flash,
+
+    // Array writes by the fill stage
+    input logic                 i_fill,
+    input logic [L1_MSHR_W-1:0] i_fill_idx,
+    input logic [ N_SECTOR-1:0] i_fill_sectors,
+    input logic [ N_SECTOR-1:0] i_fill_err,
+
+    // Entry state for the fill stage
+    output logic [L1_MSHRS-1:0]               o_active,
+    output logic [L1_MSHRS-1:0]               o_blocked,
+    output logic [L1_MSHRS-1:0][L1_SET_W-1:0] o_set,
+    output logic [L1_MSHRS-1:0][L1_WAY_W-1:0] o_way,
+    output logic [L1_MSHRS-1:0][N_SECTOR-1:0] o_pending,
+    output logic [L1_MSHRS-1:0][N_SECTOR-1:0] o_stale,
+
+    // Next replay
+    output logic                 o_rep_valid,
+    output logic [L1_MSHR_W-1:0] o_rep_idx,
+    output logic [   WARP_W-1:0] o_rep_warp,
+    output logic [    TAG_W-1:0] o_rep_tag,
+    output logic [ N_SECTOR-1:0] o_rep_sectors,
+    output logic [ N_SECTOR-1:0] o_rep_err,
+    output logic [  LADDR_W-1:0] o_rep_laddr,
+    output logic [ L1_WAY_W-1:0] o_rep_way,
+    output logic                 o_rep_last,
+    input  logic                 i_rep_take
+);
+
+  localparam int unsigned N = L1_MSHRS;
+  localparam int unsigned SLOT_W = $clog2(L1_MERGE);
+  localparam int unsigned CNT_W = $clog2(L1_MERGE + 1);
+
+  // Entry state
+  logic [        N-1:0]                              active_r;
+  logic [        N-1:0]                              started_r;
+  logic [        N-1:0]                              blocked_r;
+  logic [        N-1:0]                              younger_r;
+  logic [        N-1:0][L1_MSHR_W-1:0]               older_r;
+  logic [        N-1:0][  LADDR_W-1:0]               laddr_r;
+  logic [        N-1:0][ L1_WAY_W-1:0]               way_r;
+  logic [        N-1:0][ N_SECTOR-1:0]               pending_r;
+  logic [        N-1:0][ N_SECTOR-1:0]               stale_r;
+  logic [        N-1:0][ N_SECTOR-1:0]               err_r;
+  logic [        N-1:0][    CNT_W-1:0]               count_r;
+
+  // Merge list, one array per field to keep each under the macro threshold
+  logic [        N-1:0][ L1_MERGE-1:0][  WARP_W-1:0] list_warp_r;
+  logic [        N-1:0][ L1_MERGE-1:0][   TAG_W-1:0] list_tag_r;
+  logic [        N-1:0][ L1_MERGE-1:0][N_SECTOR-1:0] list_sectors_r;
+
+  // Lookup
+  logic [        N-1:0]                              match;
+  logic [        N-1:0]                              usable;
+  logic [        N-1:0]                              room;
+  logic [        N-1:0]                              tail;
+  logic [L1_MSHR_W-1:0]                              tail_idx;
+  logic [L1_MSHR_W-1:0]                              merge_idx;
+  logic [ L1_SET_W-1:0]                              look_set;
+
+  // Replay
+  logic                                              rep_valid_r;
+  logic [L1_MSHR_W-1:0]                              rep_idx_r;
+  logic [   SLOT_W-1:0]                              rep_slot_r;
+  logic [        N-1:0]                              rep_ready;
+  logic                                              rep_pick;
+  logic [L1_MSHR_W-1:0]                              rep_pick_idx;
+  logic                                              rep_take_last;
+
+  function automatic logic [L1_MSHR_W-1:0] first_of(input logic [N-1:0] vec);
+    logic [L1_MSHR_W-1:0] idx;
+    idx = '0;
+    for (int unsigned k = N; k > 0; k--) begin
+      if (vec[k-1]) begin
+        idx = L1_MSHR_W'(k - 1);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Line match and merge candidates
+  assign look_set = l1_set_of(i_look_laddr);
+
+  always_comb begin
+    o_look_reserved = '0;
+    o_look_way      = '0;
+    for (int unsigned k = 0; k < N; k++) begin
+      match[k]  = active_r[k] && (laddr_r[k] == i_look_laddr);
+      usable[k] = match[k] && ((i_look_missing & ~(pending_r[k] & ~stale_r[k])) == '0);
+      room[k]   = usable[k] && (count_r[k] != CNT_W'(L1_MERGE));
+      tail[k]   = match[k] && !younger_r[k];
+      if (active_r[k] && l1_set_of(laddr_r[k]) == look_set) begin
+        o_look_reserved[way_r[k]] = 1'b1;
+      end
+      if (tail[k]) begin
+        o_look_way = o_look_way | way_r[k];
+      end
+    end
+    tail_idx     = first_of(tail);
+    merge_idx    = first_of(room);
+    o_look_busy  = |match;
+    o_look_merge = |room;
+    o_look_full  = (|usable) && !(|room);
+    o_free       = !(&active_r);
+    o_free_idx   = first_of(~active_r);
+  end
+
+  // Replay pick
+  always_comb begin
+    for (int unsigned k = 0; k < N; k++) begin
+      rep_ready[k] = active_r[k] && (pending_r[k] == '0) && !started_r[k];
+    end
+    rep_take_last = i_rep_take && (CNT_W'(rep_slot_r) + 1'b1 == count_r[rep_idx_r]);
+    rep_pick      = (|rep_ready) && (!rep_valid_r || rep_take_last);
+    rep_pick_idx  = first_of(rep_ready);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rep_valid_r <= 1'b0;
+      rep_idx_r   <= '0;
+      rep_slot_r  <= '0;
+    end else if (rep_pick) begin
+      rep_valid_r <= 1'b1;
+      rep_idx_r   <= rep_pick_idx;
+      rep_slot_r  <= '0;
+    end else if (rep_take_last) begin
+      rep_valid_r <= 1'b0;
+    end else if (i_rep_take) begin
+      rep_slot_r <= rep_slot_r + 1'b1;
+    end
+  end
+
+  assign o_rep_valid   = rep_valid_r;
+  assign o_rep_idx     = rep_idx_r;
+  assign o_rep_warp    = list_warp_r[rep_idx_r][rep_slot_r];
+  assign o_rep_tag     = list_tag_r[rep_idx_r][rep_slot_r];
+  assign o_rep_sectors = list_sectors_r[rep_idx_r][rep_slot_r];
+  assign o_rep_err     = err_r[rep_idx_r] & list_sectors_r[rep_idx_r][rep_slot_r];
+  assign o_rep_laddr   = laddr_r[rep_idx_r];
+  assign o_rep_way     = way_r[rep_idx_r];
+  assign o_rep_last    = CNT_W'(rep_slot_r) + 1'b1 == count_r[rep_idx_r];
+
+  // Control state of every entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r  <= '0;
+      started_r <= '0;
+      blocked_r <= '0;
+      younger_r <= '0;
+      pending_r <= '0;
+      stale_r   <= '0;
+      err_r     <= '0;
+      count_r   <= '0;
+    end else begin
+      for (int unsigned k = 0; k < N; k++) begin
+        // Stale marks and fill progress
+        if (i_flash) begin
+          stale_r[k] <= stale_r[k] | pending_r[k];
+        end else if (i_inval && match[k]) begin
+          stale_r[k] <= stale_r[k] | (pending_r[k] & i_sectors);
+        end
+        if (i_fill && i_fill_idx == L1_MSHR_W'(k)) begin
+          pending_r[k] <= pending_r[k] & ~i_fill_sectors;
+          err_r[k]     <= err_r[k] | i_fill_err;
+        end
+
+        // Chain release when the entry ahead retires
+        if (i_retire && older_r[k] == i_retire_idx) begin
+          blocked_r[k] <= 1'b0;
+        end
+        if (i_alloc && o_look_busy && tail_idx == L1_MSHR_W'(k)) begin
+          younger_r[k] <= 1'b1;
+        end
+
+        if (i_merge && merge_idx == L1_MSHR_W'(k)) begin
+          count_r[k] <= count_r[k] + 1'b1;
+        end
+        if (rep_pick && rep_pick_idx == L1_MSHR_W'(k)) begin
+          started_r[k] <= 1'b1;
+        end
+        if (i_retire && i_retire_idx == L1_MSHR_W'(k)) begin
+          active_r[k] <= 1'b0;
+        end
+
+        // New entry
+        if (i_alloc && o_free_idx == L1_MSHR_W'(k)) begin
+          active_r[k]  <= 1'b1;
+          started_r[k] <= 1'b0;
+          blocked_r[k] <= o_look_busy;
+          younger_r[k] <= 1'b0;
+          pending_r[k] <= i_look_missing;
+          stale_r[k]   <= i_flash ? i_look_missing : '0;
+          err_r[k]     <= '0;
+          count_r[k]   <= CNT_W'(1);
+        end
+      end
+    end
+  end
+
+  // Entry payload, not reset
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) begin
+      laddr_r[o_free_idx]           <= i_look_laddr;
+      way_r[o_free_idx]             <= i_alloc_way;
+      older_r[o_free_idx]           <= tail_idx;
+      list_warp_r[o_free_idx][0]    <= i_warp;
+      list_tag_r[o_free_idx][0]     <= i_tag;
+      list_sectors_r[o_free_idx][0] <= i_sectors;
+    end
+    if (i_merge) begin
+      list_warp_r[merge_idx][SLOT_W'(count_r[merge_idx])]    <= i_warp;
+      list_tag_r[merge_idx][SLOT_W'(count_r[merge_idx])]     <= i_tag;
+      list_sectors_r[merge_idx][SLOT_W'(count_r[merge_idx])] <= i_sectors;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < N; k++) begin
+      o_set[k] = l1_set_of(laddr_r[k]);
+    end
+  end
+
+  assign o_active  = active_r;
+  assign o_blocked = blocked_r;
+  assign o_way     = way_r;
+  assign o_pending = pending_r;
+  assign o_stale   = stale_r;
+
+`ifndef SYNTHESIS
+  for (genvar k = 0; k < N; k++) begin : g_check
+    a_count_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_r[k] |-> count_r[k] != '0 && count_r[k] <= CNT_W'(L1_MERGE))
+    else $error("rl_l1_mshr: merge count out of range");
+
+    a_replay_after_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      started_r[k] && active_r[k] |-> pending_r[k] == '0)
+    else $error("rl_l1_mshr: replaying while sectors are pending");
+
+    // Any other holder of the written row must be queued behind the writer
+    a_write_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill && i_fill_idx != L1_MSHR_W'(k) && active_r[k]
+      && o_set[k] == o_set[i_fill_idx] && way_r[k] == way_r[i_fill_idx] |-> blocked_r[k])
+    else $error("rl_l1_mshr: write into a way reserved by another MSHR");
+  end
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_free && !i_merge)
+  else $error("rl_l1_mshr: allocation without a free entry");
+
+  a_alloc_fetches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> i_look_missing != '0)
+  else $error("rl_l1_mshr: allocation with nothing to fetch");
+
+  a_merge_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge |-> o_look_merge)
+  else $error("rl_l1_mshr: merge into a full or unusable entry");
+
+  a_fill_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill |-> active_r[i_fill_idx] && !blocked_r[i_fill_idx]
+           && (i_fill_sectors & ~pending_r[i_fill_idx]) == '0)
+  else $error("rl_l1_mshr: fill for a sector that is not pending");
+
+  a_one_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tail) && (o_look_busy == |tail))
+  else $error("rl_l1_mshr: line chain without exactly one youngest entry");
+
+  a_chain_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc && o_look_busy |-> i_alloc_way == o_look_way)
+  else $error("rl_l1_mshr: younger entry on a different way");
+
+  a_retire_replayed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_retire |-> active_r[i_retire_idx] && started_r[i_retire_idx])
+  else $error("rl_l1_mshr: retiring an entry that has not replayed");
+
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rep_take |-> rep_valid_r)
+  else $error("rl_l1_mshr: replay taken while none is offered");
+`endif
+
+endmodule

@@ -1,0 +1,176 @@
+// CU response port of an L1 tile. The fixed-priority slot (fence completions
+// and refused requests) always wins, then crossbar beats, then the line buffer
+// that holds hit and replay data. The line buffer head takes the port ahead of
+// crossbar beats once it has waited AGE_LIMIT cycles, so it cannot starve.
+// A line with an error in any requested sector leaves as one error beat.
+module rl_l1_rsp
+  import rl_pkg::*;
+#(
+    parameter  int unsigned DEPTH     = 4,
+    parameter  int unsigned AGE_LIMIT = 8,
+    localparam int unsigned CNT_W     = $clog2(DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Fixed-priority slot, never refused
+    input logic    i_slot_valid,
+    input cu_rsp_t i_slot,
+
+    // Crossbar beats
+    input  logic    i_xrsp_valid,
+    input  cu_rsp_t i_xrsp,
+    output logic    o_xrsp_take,
+
+    // Hit and replay lines from the array
+    input  logic                              i_push,
+    input  logic [  WARP_W-1:0]               i_push_warp,
+    input  logic [   TAG_W-1:0]               i_push_tag,
+    input  logic [N_SECTOR-1:0]               i_push_sectors,
+    input  logic [N_SECTOR-1:0]               i_push_err,
+    input  logic [N_SECTOR-1:0][SECTOR_W-1:0] i_push_data,
+    output logic [   CNT_W-1:0]               o_count,
+
+    output logic    o_cu_rsp_valid,
+    output cu_rsp_t o_cu_rsp
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
+
+  // Line buffer, split by field
+  logic    [  WARP_W-1:0] warp_r       [DEPTH];
+  logic    [   TAG_W-1:0] tag_r        [DEPTH];
+  logic    [N_SECTOR-1:0] sectors_r    [DEPTH];
+  logic    [N_SECTOR-1:0] err_r        [DEPTH];
+  logic    [  BEAT_W-1:0] data_low_r   [DEPTH];
+  logic    [  BEAT_W-1:0] data_high_r  [DEPTH];
+  logic    [   PTR_W-1:0] wr_ptr_r;
+  logic    [   PTR_W-1:0] rd_ptr_r;
+  logic    [   CNT_W-1:0] count_r;
+  logic                   second_r;
+  logic    [   AGE_W-1:0] wait_r;
+
+  // Head beat
+  logic                   line_valid;
+  logic    [N_SECTOR-1:0] head_sectors;
+  logic                   head_two;
+  logic                   head_err;
+  logic                   head_half;
+  logic                   head_last;
+  cu_rsp_t                head_rsp;
+  logic                   aged;
+  logic                   grant_slot;
+  logic                   grant_xrsp;
+  logic                   grant_line;
+  logic                   pop;
+
+  logic                   rsp_valid_r;
+  cu_rsp_t                rsp_r;
+
+  always_comb begin
+    line_valid    = (count_r != '0);
+    head_sectors  = sectors_r[rd_ptr_r];
+    head_err      = (err_r[rd_ptr_r] & head_sectors) != '0;
+    head_two      = (|head_sectors[1:0]) && (|head_sectors[3:2]) && !head_err;
+    head_half     = second_r || ~|head_sectors[1:0];
+    head_last     = !head_two || second_r;
+    head_rsp.warp = warp_r[rd_ptr_r];
+    head_rsp.tag  = tag_r[rd_ptr_r];
+    head_rsp.half = head_half;
+    head_rsp.err  = head_err;
+    head_rsp.last = head_last;
+    head_rsp.data = head_half ? data_high_r[rd_ptr_r] : data_low_r[rd_ptr_r];
+  end
+
+  // Port arbitration
+  always_comb begin
+    aged       = (wait_r == AGE_W'(AGE_LIMIT));
+    grant_slot = i_slot_valid;
+    grant_line = !i_slot_valid && line_valid && (aged || !i_xrsp_valid);
+    grant_xrsp = !i_slot_valid && i_xrsp_valid && !(line_valid && aged);
+    pop        = grant_line && head_last;
+  end
+
+  assign o_xrsp_take = grant_xrsp;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+      second_r <= 1'b0;
+      wait_r   <= '0;
+    end else begin
+      wr_ptr_r <= i_push ? wr_ptr_r + 1'b1 : wr_ptr_r;
+      rd_ptr_r <= pop ? rd_ptr_r + 1'b1 : rd_ptr_r;
+      count_r  <= count_r + CNT_W'(i_push) - CNT_W'(pop);
+      if (pop) begin
+        second_r <= 1'b0;
+      end else if (grant_line) begin
+        second_r <= 1'b1;
+      end
+      if (!line_valid || grant_line) begin
+        wait_r <= '0;
+      end else if (!aged) begin
+        wait_r <= wait_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_push) begin
+      warp_r[wr_ptr_r]      <= i_push_warp;
+      tag_r[wr_ptr_r]       <= i_push_tag;
+      sectors_r[wr_ptr_r]   <= i_push_sectors;
+      err_r[wr_ptr_r]       <= i_push_err;
+      data_low_r[wr_ptr_r]  <= {i_push_data[1], i_push_data[0]};
+      data_high_r[wr_ptr_r] <= {i_push_data[3], i_push_data[2]};
+    end
+  end
+
+  // Output register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r <= grant_slot || grant_xrsp || grant_line;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant_slot) begin
+      rsp_r <= i_slot;
+    end else if (grant_xrsp) begin
+      rsp_r <= i_xrsp;
+    end else if (grant_line) begin
+      rsp_r <= head_rsp;
+    end
+  end
+
+  assign o_cu_rsp_valid = rsp_valid_r;
+  assign o_cu_rsp       = rsp_r;
+  assign o_count        = count_r;
+
+`ifndef SYNTHESIS
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {grant_slot, grant_xrsp, grant_line}
+  ))
+  else $error("rl_l1_rsp: more than one source granted");
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> count_r != CNT_W'(DEPTH))
+  else $error("rl_l1_rsp: push into a full line buffer");
+
+  a_push_sectors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> i_push_sectors != '0)
+  else $error("rl_l1_rsp: line without sectors");
+
+  a_work_conserving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_slot_valid || i_xrsp_valid || line_valid) |-> (grant_slot || grant_xrsp || grant_line))
+  else $error("rl_l1_rsp: port idle while a source waits");
+`endif
+
+endmodule

@@ -1,0 +1,251 @@
+// Data side of the L2 bank pipeline (P3 to P5). P3 reads the sector columns
+// and the byte-valid row, P4 merges store and fill data, hands victims to the
+// write-back buffer and sends the first response beat, and P5 writes the
+// merged sectors back and sends the second beat of a two-half load.
+module rl_l2_pipe_data
+  import rl_pkg::*;
+  import rl_l2_pipe_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    // Each stage uses only part of the pass it is given
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  l2_pass_t                       i_p3,
+    input  l2_pass_t                       i_p4,
+    input  l2_pass_t                       i_p5,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Payload and fill data used at P4
+    output logic        [L2_PAYLOAD_W-1:0] o_pl_idx,
+    input  logic        [      LINE_W-1:0] i_pl_data,
+    input  logic        [  LINE_BYTES-1:0] i_pl_mask,
+    input  logic        [      LINE_W-1:0] i_fill_data,
+    // Tag state written at P4, with store fullness resolved
+    output l2_way_t                        o_p4_state,
+    // Dirty victim
+    output logic                           o_wb_data_valid,
+    output l2_wb_data_t                    o_wb_data,
+    // Responses
+    output logic                           o_rsp_valid,
+    output xrsp_t                          o_rsp
+);
+
+  localparam int unsigned BV_W = LINE_BYTES;
+
+  logic  [N_SECTOR-1:0] col_rd;
+  logic  [N_SECTOR-1:0] col_wr;
+  logic  [   ROW_W-1:0] rd_row;
+  logic  [   ROW_W-1:0] wr_row;
+  logic  [SECTOR_W-1:0] col_rdata   [N_SECTOR];
+  logic  [SECTOR_W-1:0] col_wdata_r [N_SECTOR];
+  logic  [SECTOR_W-1:0] col_wdata   [N_SECTOR];
+  logic                 bv_rd;
+  logic                 bv_wr;
+  logic  [    BV_W-1:0] bv_rdata;
+  logic  [    BV_W-1:0] bv_wdata_r;
+  logic  [    BV_W-1:0] bv_wdata;
+
+  logic  [  LINE_W-1:0] line_old;
+  logic  [  LINE_W-1:0] line_new;
+  logic  [    BV_W-1:0] bv_new;
+  logic  [N_SECTOR-1:0] full_new;
+
+  logic                 beat0;
+  logic                 beat1;
+  logic                 first_half;
+  xrsp_t                rsp_nxt;
+  logic                 rsp_valid_r;
+  xrsp_t                rsp_r;
+  logic  [  BEAT_W-1:0] hold_r;
+
+  // Array ports: P3 reads, P5 writes
+  assign rd_row = {l2_set_of(i_p3.desc.hdr.laddr), i_p3.way};
+  assign wr_row = {l2_set_of(i_p5.desc.hdr.laddr), i_p5.way};
+  assign col_rd = i_p3.valid ? i_p3.rd_cols : '0;
+  assign col_wr = i_p5.valid ? i_p5.wr_cols : '0;
+  assign bv_rd  = i_p3.valid && i_p3.rd_bv;
+  assign bv_wr  = i_p5.valid && i_p5.wr_bv;
+
+  for (genvar col = 0; col < N_SECTOR; col++) begin : g_col
+    rl_ram_sp #(
+        .DEPTH(L2_SETS * L2_WAYS),
+        .WIDTH(SECTOR_W)
+    ) u_data (
+        .i_clk  (i_clk),
+        .i_ce   (col_rd[col] || col_wr[col]),
+        .i_we   (col_wr[col]),
+        .i_addr (col_wr[col] ? wr_row : rd_row),
+        .i_wdata(col_wdata_r[col]),
+        .o_rdata(col_rdata[col])
+    );
+  end
+
+  rl_ram_sp #(
+      .DEPTH(L2_SETS * L2_WAYS),
+      .WIDTH(BV_W)
+  ) u_byte_valid (
+      .i_clk  (i_clk),
+      .i_ce   (bv_rd || bv_wr),
+      .i_we   (bv_wr),
+      .i_addr (bv_wr ? wr_row : rd_row),
+      .i_wdata(bv_wdata_r),
+      .o_rdata(bv_rdata)
+  );
+
+  // P4 merge
+  assign o_pl_idx = i_p4.desc.pidx;
+
+  always_comb begin
+    for (int unsigned col = 0; col < N_SECTOR; col++) begin
+      line_old[col*SECTOR_W+:SECTOR_W] = col_rdata[col];
+    end
+  end
+
+  always_comb begin
+    line_new = line_old;
+    bv_new   = bv_rdata;
+    full_new = i_p4.tw_state.full;
+    for (int unsigned sector = 0; sector < N_SECTOR; sector++) begin
+      logic [SECTOR_BE_W-1:0] old_bv;
+      logic [SECTOR_BE_W-1:0] keep;
+      logic [SECTOR_BE_W-1:0] store_be;
+      old_bv   = bv_rdata[sector*SECTOR_BE_W+:SECTOR_BE_W];
+      store_be = i_pl_mask[sector*SECTOR_BE_W+:SECTOR_BE_W];
+      if (i_p4.base_full[sector]) begin
+        keep = '1;
+      end else if (i_p4.base_valid[sector]) begin
+        keep = old_bv;
+      end else begin
+        keep = '0;
+      end
+
+      // Store bytes win; the sector is full once every byte is valid
+      if ((i_p4.act == ACT_STORE) && i_p4.wr_cols[sector]) begin
+        bv_new[sector*SECTOR_BE_W+:SECTOR_BE_W] = keep | store_be;
+        full_new[sector]                        = &(keep | store_be);
+        for (int unsigned byte_idx = 0; byte_idx < SECTOR_BE_W; byte_idx++) begin
+          if (store_be[byte_idx]) begin
+            line_new[(sector*SECTOR_BE_W+byte_idx)*8+:8] =
+              i_pl_data[(sector*SECTOR_BE_W+byte_idx)*8+:8];
+          end
+        end
+      end
+
+      // Fill bytes only where nothing valid is cached
+      if ((i_p4.act == ACT_FILL) && i_p4.wr_cols[sector]) begin
+        for (int unsigned byte_idx = 0; byte_idx < SECTOR_BE_W; byte_idx++) begin
+          if (!keep[byte_idx]) begin
+            line_new[(sector*SECTOR_BE_W+byte_idx)*8+:8] =
+              i_fill_data[(sector*SECTOR_BE_W+byte_idx)*8+:8];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_p4_state      = i_p4.tw_state;
+    o_p4_state.full = full_new;
+    bv_wdata        = bv_new;
+    for (int unsigned col = 0; col < N_SECTOR; col++) begin
+      col_wdata[col] = line_new[col*SECTOR_W+:SECTOR_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_p4.valid) begin
+      for (int unsigned col = 0; col < N_SECTOR; col++) begin
+        if (i_p4.wr_cols[col]) begin
+          col_wdata_r[col] <= col_wdata[col];
+        end
+      end
+      if (i_p4.wr_bv) begin
+        bv_wdata_r <= bv_wdata;
+      end
+    end
+  end
+
+  // Dirty victim to the write-back buffer
+  always_comb begin
+    o_wb_data_valid = i_p4.valid && (i_p4.act == ACT_MISS) && i_p4.evict;
+    o_wb_data.idx   = i_p4.wb_idx;
+    o_wb_data.laddr = i_p4.victim_laddr;
+    o_wb_data.data  = line_old;
+    for (int unsigned sector = 0; sector < N_SECTOR; sector++) begin
+      if (!i_p4.base_dirty[sector]) begin
+        o_wb_data.strb[sector*SECTOR_BE_W+:SECTOR_BE_W] = '0;
+      end else if (i_p4.base_full[sector]) begin
+        o_wb_data.strb[sector*SECTOR_BE_W+:SECTOR_BE_W] = '1;
+      end else begin
+        o_wb_data.strb[sector*SECTOR_BE_W+:SECTOR_BE_W] = bv_rdata[sector*SECTOR_BE_W+:SECTOR_BE_W];
+      end
+    end
+  end
+
+  // Response beats: the first at P4, the second of a two-half load at P5
+  assign beat0      = i_p4.valid && (i_p4.beats != '0);
+  assign beat1      = i_p5.valid && (i_p5.act == ACT_LOAD_HIT) && (i_p5.beats == 2'd2);
+  assign first_half = (i_p4.desc.hdr.sectors[1:0] == '0);
+
+  always_comb begin
+    rsp_nxt = '0;
+    if (beat1) begin
+      rsp_nxt.id   = i_p5.desc.hdr.id;
+      rsp_nxt.op   = i_p5.desc.hdr.op;
+      rsp_nxt.dst  = i_p5.desc.src;
+      rsp_nxt.half = 1'b1;
+      rsp_nxt.last = 1'b1;
+      rsp_nxt.data = hold_r;
+    end else begin
+      rsp_nxt.id   = i_p4.desc.hdr.id;
+      rsp_nxt.op   = i_p4.desc.hdr.op;
+      rsp_nxt.dst  = i_p4.desc.src;
+      rsp_nxt.half = first_half;
+      rsp_nxt.err  = (i_p4.act == ACT_RSP_ERR);
+      rsp_nxt.last = (i_p4.beats == 2'd1);
+      if (i_p4.act == ACT_LOAD_HIT) begin
+        rsp_nxt.data = line_old[first_half*BEAT_W+:BEAT_W];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r <= beat0 || beat1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat0 || beat1) begin
+      rsp_r <= rsp_nxt;
+    end
+    if (beat0) begin
+      hold_r <= line_old[BEAT_W+:BEAT_W];
+    end
+  end
+
+  assign o_rsp_valid = rsp_valid_r;
+  assign o_rsp       = rsp_r;
+
+`ifndef SYNTHESIS
+  a_no_read_write_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((col_rd & col_wr) == '0) && !(bv_rd && bv_wr))
+  else $error("rl_l2_pipe_data: P3 read and P5 write of one macro in one cycle");
+
+  a_one_beat_a_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(beat0 && beat1))
+  else $error("rl_l2_pipe_data: two response beats in one cycle");
+
+  a_rsp_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_rsp_valid))
+  else $error("rl_l2_pipe_data: unknown response valid");
+
+  a_wb_strb_in_dirty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wb_data_valid |-> (i_p4.base_dirty != '0))
+  else $error("rl_l2_pipe_data: clean victim sent to the write-back buffer");
+`endif
+
+endmodule

@@ -1,0 +1,155 @@
+// Bank input of the L2 pipeline. Beats from the crossbar wait in a two-entry
+// FIFO; store and atomic beats go into the payload buffer, and a request is
+// offered to P0 once its last beat is at the head. Only stores and atomics
+// wait for a free payload entry.
+module rl_l2_pipe_input
+  import rl_pkg::*;
+  import rl_l2_pipe_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_enable,
+    input  logic     [    RQ_CNT_W-1:0] i_queue_free,
+    // Crossbar
+    input  logic                        i_req_valid,
+    input  xreq_t                       i_req,
+    output logic                        o_req_ready,
+    // P0
+    output logic                        o_cand_valid,
+    output l2_desc_t                    o_cand,
+    input  logic                        i_take,
+    // Payload for P4
+    input  logic     [L2_PAYLOAD_W-1:0] i_rd_idx,
+    output logic     [      LINE_W-1:0] o_rd_data,
+    output logic     [  LINE_BYTES-1:0] o_rd_mask,
+    input  logic                        i_free_valid,
+    input  logic     [L2_PAYLOAD_W-1:0] i_free_idx
+);
+
+  localparam int unsigned FIFO_DEPTH = 2;
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+
+  logic                     fifo_push;
+  logic                     fifo_pop;
+  xreq_t                    head;
+  logic                     fifo_empty;
+  logic                     fifo_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [  FIFO_CNT_W-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic  [  L2_PAYLOAD-1:0] pl_valid_r;
+  logic  [      LINE_W-1:0] pl_data_r     [L2_PAYLOAD];
+  logic  [  LINE_BYTES-1:0] pl_mask_r     [L2_PAYLOAD];
+  logic                     collect_r;
+  logic  [L2_PAYLOAD_W-1:0] collect_idx_r;
+  logic                     pl_free;
+  logic  [L2_PAYLOAD_W-1:0] pl_free_idx;
+
+  logic                     needs_payload;
+  logic                     first_beat;
+  logic                     collect;
+  logic                     pl_write;
+  logic  [L2_PAYLOAD_W-1:0] pl_idx;
+  logic                     other_half;
+
+  assign o_req_ready = i_enable && !fifo_full && (i_queue_free >= RQ_CNT_W'(RQ_MARGIN));
+  assign fifo_push   = i_req_valid && o_req_ready;
+
+  rl_fifo #(
+      .WIDTH($bits(xreq_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (fifo_push),
+      .i_data (i_req),
+      .i_pop  (fifo_pop),
+      .o_data (head),
+      .o_empty(fifo_empty),
+      .o_full (fifo_full),
+      .o_count(fifo_count)
+  );
+
+  // Free payload entry
+  always_comb begin
+    pl_free_idx = '0;
+    for (int idx = L2_PAYLOAD - 1; idx >= 0; idx--) begin
+      if (!pl_valid_r[idx]) begin
+        pl_free_idx = L2_PAYLOAD_W'(idx);
+      end
+    end
+  end
+
+  assign pl_free       = !(&pl_valid_r);
+
+  // Head of the FIFO
+  assign needs_payload = (head.hdr.op == OP_STORE) || (head.hdr.op == OP_ATOMIC);
+  assign first_beat    = !fifo_empty && needs_payload && !head.last;
+  assign collect       = first_beat && !collect_r && pl_free;
+  assign pl_idx        = collect_r ? collect_idx_r : pl_free_idx;
+
+  assign o_cand_valid  = !fifo_empty && !first_beat && (!needs_payload || collect_r || pl_free);
+  assign o_cand.hdr    = head.hdr;
+  assign o_cand.src    = head.src;
+  assign o_cand.pidx   = pl_idx;
+
+  assign other_half    = !head.half;
+  assign fifo_pop      = collect || i_take;
+  assign pl_write      = collect || (i_take && needs_payload);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pl_valid_r    <= '0;
+      collect_r     <= 1'b0;
+      collect_idx_r <= '0;
+    end else begin
+      if (i_free_valid) begin
+        pl_valid_r[i_free_idx] <= 1'b0;
+      end
+      if (pl_write) begin
+        pl_valid_r[pl_idx] <= 1'b1;
+      end
+      if (collect) begin
+        collect_r     <= 1'b1;
+        collect_idx_r <= pl_free_idx;
+      end else if (i_take) begin
+        collect_r <= 1'b0;
+      end
+    end
+  end
+
+  // Payload data; the other half's mask is cleared by the first beat
+  always_ff @(posedge i_clk) begin
+    if (pl_write) begin
+      pl_data_r[pl_idx][head.half*BEAT_W+:BEAT_W]         <= head.data;
+      pl_mask_r[pl_idx][head.half*BEAT_BYTES+:BEAT_BYTES] <= head.be;
+      if (!collect_r) begin
+        pl_mask_r[pl_idx][other_half*BEAT_BYTES+:BEAT_BYTES] <= '0;
+      end
+    end
+  end
+
+  assign o_rd_data = pl_data_r[i_rd_idx];
+  assign o_rd_mask = pl_mask_r[i_rd_idx];
+
+`ifndef SYNTHESIS
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_cand_valid)
+  else $error("rl_l2_pipe_input: P0 took a request that was not offered");
+
+  a_payload_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pl_write && !collect_r |-> pl_free)
+  else $error("rl_l2_pipe_input: payload buffer overflow");
+
+  a_payload_free_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> pl_valid_r[i_free_idx])
+  else $error("rl_l2_pipe_input: freeing a payload entry that is not in use");
+
+  a_store_beats_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    collect_r && !fifo_empty |-> needs_payload && head.last && (head.half == 1'b1))
+  else $error("rl_l2_pipe_input: second store beat missing or out of order");
+`endif
+
+endmodule

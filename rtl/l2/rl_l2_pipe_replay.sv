@@ -1,0 +1,324 @@
+// Replay queue of the L2 bank pipeline. Requests that cannot finish wait here
+// with their cause, and keep their place until they complete, so a request
+// that replays again never falls behind a younger one. Requests to one line
+// form a chain in arrival order and only the head of a chain is released.
+module rl_l2_pipe_replay
+  import rl_pkg::*;
+  import rl_l2_pipe_pkg::*;
+#(
+    parameter int unsigned DEPTH = L2_REPLAY
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // Line lookup for P1
+    input  logic     [   LADDR_W-1:0] i_cam_laddr,
+    output logic                      o_cam_hit,
+    // Release into P0
+    input  logic     [      N_CU-1:0] i_credit_one,
+    input  logic     [      N_CU-1:0] i_credit_two,
+    input  logic     [  N_SECTOR-1:0] i_busy_cols,
+    input  logic                      i_busy_bv,
+    input  logic                      i_busy_rsp,
+    output logic                      o_pick_valid,
+    output logic     [  RQ_IDX_W-1:0] o_pick_idx,
+    output l2_desc_t                  o_pick_desc,
+    output logic                      o_pick_err,
+    input  logic                      i_pick_take,
+    // Outcome of a pass at P3
+    input  logic                      i_upd_valid,
+    input  logic                      i_upd_new,
+    input  logic     [  RQ_IDX_W-1:0] i_upd_idx,
+    input  logic                      i_upd_done,
+    input  l2_wait_e                  i_upd_wait,
+    input  logic     [WAIT_IDX_W-1:0] i_upd_wait_idx,
+    input  l2_desc_t                  i_upd_desc,
+    // Wake-ups
+    input  logic                      i_fill_done_valid,
+    input  logic     [ L2_MSHR_W-1:0] i_fill_done_idx,
+    input  logic     [  N_SECTOR-1:0] i_fill_done_err,
+    input  logic                      i_wb_release_valid,
+    input  logic     [   L2_WB_W-1:0] i_wb_release_idx,
+    output logic     [  RQ_CNT_W-1:0] o_free_count
+);
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  issued;
+    l2_wait_e              wait_kind;
+    logic [WAIT_IDX_W-1:0] wait_idx;
+    logic                  err;
+    logic                  pred_valid;
+    logic [RQ_IDX_W-1:0]   pred;
+    logic                  tail;
+  } entry_t;
+
+  entry_t                   entry_r           [DEPTH];
+  entry_t                   entry_nxt         [DEPTH];
+  l2_desc_t                 desc_r            [DEPTH];
+
+  logic     [    DEPTH-1:0] eligible;
+  logic     [    DEPTH-1:0] chain_hit;
+  logic     [    DEPTH-1:0] cam_match;
+  logic     [ RQ_IDX_W-1:0] chain_idx;
+  logic     [ RQ_IDX_W-1:0] alloc_idx;
+  logic     [ RQ_IDX_W-1:0] rr_ptr_r;
+  logic     [ RQ_CNT_W-1:0] free_count_r;
+  logic                     enq;
+  logic                     retire;
+
+  // Wake-ups of the previous cycle, for passes decided before them
+  logic                     fill_prev_valid_r;
+  logic     [L2_MSHR_W-1:0] fill_prev_idx_r;
+  logic     [ N_SECTOR-1:0] fill_prev_err_r;
+  logic                     wb_prev_valid_r;
+  logic     [  L2_WB_W-1:0] wb_prev_idx_r;
+
+  logic                     upd_woken;
+  logic                     upd_err;
+
+  assign enq    = i_upd_valid && i_upd_new && !i_upd_done;
+  assign retire = i_upd_valid && !i_upd_new && i_upd_done;
+
+  // Line lookups
+  always_comb begin
+    for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+      cam_match[idx] = entry_r[idx].valid && (desc_r[idx].hdr.laddr == i_cam_laddr);
+      chain_hit[idx] = entry_r[idx].valid && entry_r[idx].tail
+                       && (desc_r[idx].hdr.laddr == i_upd_desc.hdr.laddr);
+    end
+  end
+
+  assign o_cam_hit = |cam_match;
+
+  always_comb begin
+    chain_idx = '0;
+    alloc_idx = '0;
+    for (int idx = DEPTH - 1; idx >= 0; idx--) begin
+      if (chain_hit[idx]) begin
+        chain_idx = RQ_IDX_W'(idx);
+      end
+      if (!entry_r[idx].valid) begin
+        alloc_idx = RQ_IDX_W'(idx);
+      end
+    end
+  end
+
+  // A wait whose wake-up has already gone by is ready at once
+  always_comb begin
+    upd_woken = 1'b0;
+    upd_err   = 1'b0;
+    case (i_upd_wait)
+      WAIT_MSHR: begin
+        if (i_fill_done_valid && (i_fill_done_idx == L2_MSHR_W'(i_upd_wait_idx))) begin
+          upd_woken = 1'b1;
+          upd_err   = (i_fill_done_err & i_upd_desc.hdr.sectors) != '0;
+        end
+        if (fill_prev_valid_r && (fill_prev_idx_r == L2_MSHR_W'(i_upd_wait_idx))) begin
+          upd_woken = 1'b1;
+          upd_err   = upd_err || ((fill_prev_err_r & i_upd_desc.hdr.sectors) != '0);
+        end
+      end
+      WAIT_WB: begin
+        upd_woken = (i_wb_release_valid && (i_wb_release_idx == L2_WB_W'(i_upd_wait_idx)))
+                    || (wb_prev_valid_r && (wb_prev_idx_r == L2_WB_W'(i_upd_wait_idx)));
+      end
+      WAIT_RESOURCE: begin
+        upd_woken = i_fill_done_valid || i_wb_release_valid || fill_prev_valid_r || wb_prev_valid_r;
+      end
+      default: begin
+        upd_woken = 1'b1;
+      end
+    endcase
+    upd_err = upd_err && (i_upd_desc.hdr.op == OP_LOAD);
+  end
+
+  // Release candidates
+  always_comb begin
+    for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+      // Write slots are not checked here, only what the entry reads
+      /* verilator lint_off UNUSEDSIGNAL */
+      l2_resv_t resv;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic     credit_ok;
+      resv = resv_of(desc_r[idx].hdr.op, desc_r[idx].hdr.sectors, entry_r[idx].err);
+      credit_ok      = (resv.beats == 2'd2) ? i_credit_two[desc_r[idx].src]
+                                            : i_credit_one[desc_r[idx].src];
+      eligible[idx]  = entry_r[idx].valid && !entry_r[idx].issued
+                       && (entry_r[idx].wait_kind == WAIT_NONE) && !entry_r[idx].pred_valid
+                       && credit_ok && ((resv.rd_cols & i_busy_cols) == '0)
+                       && !(resv.rd_bv && i_busy_bv) && !i_busy_rsp;
+    end
+  end
+
+  // Round robin from the pointer
+  always_comb begin
+    logic found;
+    found      = 1'b0;
+    o_pick_idx = '0;
+    for (int idx = DEPTH - 1; idx >= 0; idx--) begin
+      if (eligible[idx]) begin
+        o_pick_idx = RQ_IDX_W'(idx);
+      end
+    end
+    for (int idx = DEPTH - 1; idx >= 0; idx--) begin
+      if (eligible[idx] && (RQ_IDX_W'(idx) >= rr_ptr_r)) begin
+        o_pick_idx = RQ_IDX_W'(idx);
+        found      = 1'b1;
+      end
+    end
+    o_pick_valid = found || (eligible != '0);
+  end
+
+  assign o_pick_desc = desc_r[o_pick_idx];
+  assign o_pick_err  = entry_r[o_pick_idx].err;
+
+  // Entry state
+  always_comb begin
+    for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+      entry_nxt[idx] = entry_r[idx];
+
+      // Wake-ups
+      case (entry_r[idx].wait_kind)
+        WAIT_MSHR: begin
+          if (i_fill_done_valid && (i_fill_done_idx == L2_MSHR_W'(entry_r[idx].wait_idx))) begin
+            entry_nxt[idx].wait_kind = WAIT_NONE;
+            if ((desc_r[idx].hdr.op == OP_LOAD)
+                && ((i_fill_done_err & desc_r[idx].hdr.sectors) != '0)) begin
+              entry_nxt[idx].err = 1'b1;
+            end
+          end
+        end
+        WAIT_WB: begin
+          if (i_wb_release_valid && (i_wb_release_idx == L2_WB_W'(entry_r[idx].wait_idx))) begin
+            entry_nxt[idx].wait_kind = WAIT_NONE;
+          end
+        end
+        WAIT_RESOURCE: begin
+          if (i_fill_done_valid || i_wb_release_valid) begin
+            entry_nxt[idx].wait_kind = WAIT_NONE;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      // The next in line moves up when its predecessor completes
+      if (retire && entry_r[idx].pred_valid && (entry_r[idx].pred == i_upd_idx)) begin
+        entry_nxt[idx].pred_valid = 1'b0;
+      end
+
+      if (i_pick_take && (o_pick_idx == RQ_IDX_W'(idx))) begin
+        entry_nxt[idx].issued = 1'b1;
+      end
+
+      // Outcome of a released entry
+      if (i_upd_valid && !i_upd_new && (i_upd_idx == RQ_IDX_W'(idx))) begin
+        if (i_upd_done) begin
+          entry_nxt[idx] = '0;
+        end else begin
+          entry_nxt[idx].issued    = 1'b0;
+          entry_nxt[idx].wait_kind = upd_woken ? WAIT_NONE : i_upd_wait;
+          entry_nxt[idx].wait_idx  = i_upd_wait_idx;
+          entry_nxt[idx].err       = upd_err;
+        end
+      end
+
+      // New entry joins the tail of its line
+      if (enq && chain_hit[idx]) begin
+        entry_nxt[idx].tail = 1'b0;
+      end
+      if (enq && (alloc_idx == RQ_IDX_W'(idx))) begin
+        entry_nxt[idx].valid      = 1'b1;
+        entry_nxt[idx].issued     = 1'b0;
+        entry_nxt[idx].wait_kind  = upd_woken ? WAIT_NONE : i_upd_wait;
+        entry_nxt[idx].wait_idx   = i_upd_wait_idx;
+        entry_nxt[idx].err        = upd_err;
+        entry_nxt[idx].pred_valid = chain_hit != '0;
+        entry_nxt[idx].pred       = chain_idx;
+        entry_nxt[idx].tail       = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        entry_r[idx] <= '0;
+      end
+      rr_ptr_r          <= '0;
+      free_count_r      <= RQ_CNT_W'(DEPTH);
+      fill_prev_valid_r <= 1'b0;
+      wb_prev_valid_r   <= 1'b0;
+    end else begin
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        entry_r[idx] <= entry_nxt[idx];
+      end
+      if (i_pick_take) begin
+        rr_ptr_r <= (o_pick_idx == RQ_IDX_W'(DEPTH - 1)) ? '0 : o_pick_idx + 1'b1;
+      end
+      free_count_r      <= free_count_r - RQ_CNT_W'(enq) + RQ_CNT_W'(retire);
+      fill_prev_valid_r <= i_fill_done_valid;
+      wb_prev_valid_r   <= i_wb_release_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fill_prev_idx_r <= i_fill_done_idx;
+    fill_prev_err_r <= i_fill_done_err;
+    wb_prev_idx_r   <= i_wb_release_idx;
+    if (enq) begin
+      desc_r[alloc_idx] <= i_upd_desc;
+    end
+  end
+
+  assign o_free_count = free_count_r;
+
+`ifndef SYNTHESIS
+  logic             alloc_any;
+  logic [DEPTH-1:0] valid_vec;
+  logic [DEPTH-1:0] tail_vec;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+      valid_vec[idx] = entry_r[idx].valid;
+      tail_vec[idx]  = entry_r[idx].valid && entry_r[idx].tail
+                       && (desc_r[idx].hdr.laddr == i_upd_desc.hdr.laddr);
+    end
+  end
+
+  assign alloc_any = !(&valid_vec);
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq |-> alloc_any)
+  else $error("rl_l2_pipe_replay: enqueue into a full replay queue");
+
+  a_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(free_count_r) == (DEPTH - $countones(
+      valid_vec
+  )))
+  else $error("rl_l2_pipe_replay: free count does not match the valid entries");
+
+  a_one_tail_per_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tail_vec))
+  else $error("rl_l2_pipe_replay: two chain tails for one line");
+
+  a_take_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_take |-> o_pick_valid)
+  else $error("rl_l2_pipe_replay: release without an eligible entry");
+
+  a_update_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_upd_valid && !i_upd_new) |-> entry_r[i_upd_idx].valid && entry_r[i_upd_idx].issued)
+  else $error("rl_l2_pipe_replay: outcome for an entry that was not released");
+
+  a_retire_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    retire |-> !entry_r[i_upd_idx].pred_valid)
+  else $error("rl_l2_pipe_replay: an entry completed ahead of its predecessor");
+
+  a_new_not_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_upd_valid && i_upd_new && i_upd_done))
+  else $error("rl_l2_pipe_replay: a new request reported as done");
+`endif
+
+endmodule
