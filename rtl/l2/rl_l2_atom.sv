@@ -85,9 +85,9 @@ module rl_l2_atom
   // The select and the hold come from the inputs early in the cycle, so
   // the late adder outputs only pass an AND-OR at the end.
   always_comb begin
-    pick_fp32  = i_valid && (i_aop == AOP_FADD32);
-    pick_fp16  = i_valid && (i_aop == AOP_FADD16X2);
-    pick_int   = i_valid && !pick_fp32 && !pick_fp16;
+    pick_fp32 = i_valid && (i_aop == AOP_FADD32);
+    pick_fp16 = i_valid && (i_aop == AOP_FADD16X2);
+    pick_int = i_valid && !pick_fp32 && !pick_fp16;
     result_nxt = ({WORD_W{pick_fp32}} & {{HALF_W{1'b0}}, fp32_result}) |
                  ({WORD_W{pick_fp16}} & {{HALF_W{1'b0}}, fp16_high_result, fp16_low_result}) |
                  ({WORD_W{pick_int}} & int_result) |
@@ -113,23 +113,21 @@ module rl_l2_atom
   end
 
   a_aop_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid |-> (i_aop <= AOP_FADD16X2))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_aop <= AOP_FADD16X2))
   else $error("rl_l2_atom: reserved atomic operation");
 
   a_controls_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid |-> !$isunknown({i_aop, i_asize, i_forward}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
+      {i_aop, i_asize, i_forward}
+  ))
   else $error("rl_l2_atom: unknown control input");
 
   a_forward_filled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_valid && i_forward) |-> filled_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && i_forward) |-> filled_r)
   else $error("rl_l2_atom: forward before any result");
 
   a_result_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !i_valid |=> $stable(o_result))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |=> $stable(o_result))
   else $error("rl_l2_atom: result changed without an atomic");
 
   a_narrow_upper_zero :

@@ -5,9 +5,9 @@
 // effective subtractions with exponents at most one apart, predicts the
 // leading zeros beside the subtraction and shifts without rounding.
 module rl_l2_atom_fadd #(
-  parameter int unsigned EXP_W = 8,
-  parameter int unsigned FRAC_W = 23,
-  localparam int unsigned FMT_W = 1 + EXP_W + FRAC_W
+  parameter  int unsigned EXP_W  = 8,
+  parameter  int unsigned FRAC_W = 23,
+  localparam int unsigned FMT_W  = 1 + EXP_W + FRAC_W
 ) (
   input  logic [FMT_W-1:0] i_a,
   input  logic [FMT_W-1:0] i_b,
@@ -31,84 +31,84 @@ module rl_l2_atom_fadd #(
 
   localparam logic [FMT_W-1:0] QNAN = {1'b0, EXP_MAX, 1'b1, {(FRAC_W - 1) {1'b0}}};
 
-  logic                 sign_a;
-  logic                 sign_b;
-  logic [  EXP_W-1:0]   exp_a;
-  logic [  EXP_W-1:0]   exp_b;
-  logic [ FRAC_W-1:0]   frac_a;
-  logic [ FRAC_W-1:0]   frac_b;
-  logic [  EXP_W-1:0]   eff_exp_a;
-  logic [  EXP_W-1:0]   eff_exp_b;
-  logic [  SIG_W-1:0]   sig_a;
-  logic [  SIG_W-1:0]   sig_b;
-  logic                 eff_sub;
+  logic               sign_a;
+  logic               sign_b;
+  logic [  EXP_W-1:0] exp_a;
+  logic [  EXP_W-1:0] exp_b;
+  logic [ FRAC_W-1:0] frac_a;
+  logic [ FRAC_W-1:0] frac_b;
+  logic [  EXP_W-1:0] eff_exp_a;
+  logic [  EXP_W-1:0] eff_exp_b;
+  logic [  SIG_W-1:0] sig_a;
+  logic [  SIG_W-1:0] sig_b;
+  logic               eff_sub;
 
-  logic                 nan_a;
-  logic                 nan_b;
-  logic                 inf_a;
-  logic                 inf_b;
-  logic                 out_nan;
-  logic                 out_inf;
-  logic                 inf_sign;
+  logic               nan_a;
+  logic               nan_b;
+  logic               inf_a;
+  logic               inf_b;
+  logic               out_nan;
+  logic               out_inf;
+  logic               inf_sign;
 
-  logic [    EXP_W:0]   diff_ab;
-  logic [    EXP_W:0]   diff_ba;
-  logic                 swap;
-  logic                 dist_le1;
-  logic [  FAR_W-1:0]   place_a;
-  logic [  FAR_W-1:0]   place_b;
-  logic [2*FAR_W-1:0]   shift_a;
-  logic [2*FAR_W-1:0]   shift_b;
-  logic [  FAR_W-1:0]   align_a;
-  logic [  FAR_W-1:0]   align_b;
-  logic [  FAR_W-1:0]   far_big;
-  logic [  FAR_W-1:0]   far_small;
-  logic [  FAR_W-1:0]   far_addend;
-  logic [  LOW_W-1:0]   inject;
-  logic [  LOW_W-1:0]   inject_ov;
-  logic [    LOW_W:0]   low;
-  logic [    LOW_W:0]   low_ov;
-  logic [  SIG_W-1:0]   upper;
-  logic [  SIG_W-1:0]   upper1;
-  logic [  SIG_W-1:0]   sum;
-  logic [ FRAC_W-1:0]   sum_ov;
-  logic                 far_ov;
-  logic                 far_hidden;
-  logic [ FRAC_W-1:0]   round;
-  logic [ FRAC_W-1:0]   round_ov;
-  logic [  EXP_W-1:0]   exp_big;
-  logic [  EXP_W-1:0]   far_base;
-  logic [  EXP_W-1:0]   far_exp;
-  logic [ FRAC_W-1:0]   far_frac;
-  logic                 far_inf;
-  logic                 far_sign;
-  logic [  FMT_W-1:0]   far_sum;
+  logic [    EXP_W:0] diff_ab;
+  logic [    EXP_W:0] diff_ba;
+  logic               swap;
+  logic               dist_le1;
+  logic [  FAR_W-1:0] place_a;
+  logic [  FAR_W-1:0] place_b;
+  logic [2*FAR_W-1:0] shift_a;
+  logic [2*FAR_W-1:0] shift_b;
+  logic [  FAR_W-1:0] align_a;
+  logic [  FAR_W-1:0] align_b;
+  logic [  FAR_W-1:0] far_big;
+  logic [  FAR_W-1:0] far_small;
+  logic [  FAR_W-1:0] far_addend;
+  logic [  LOW_W-1:0] inject;
+  logic [  LOW_W-1:0] inject_ov;
+  logic [    LOW_W:0] low;
+  logic [    LOW_W:0] low_ov;
+  logic [  SIG_W-1:0] upper;
+  logic [  SIG_W-1:0] upper1;
+  logic [  SIG_W-1:0] sum;
+  logic [ FRAC_W-1:0] sum_ov;
+  logic               far_ov;
+  logic               far_hidden;
+  logic [ FRAC_W-1:0] round;
+  logic [ FRAC_W-1:0] round_ov;
+  logic [  EXP_W-1:0] exp_big;
+  logic [  EXP_W-1:0] far_base;
+  logic [  EXP_W-1:0] far_exp;
+  logic [ FRAC_W-1:0] far_frac;
+  logic               far_inf;
+  logic               far_sign;
+  logic [  FMT_W-1:0] far_sum;
 
-  logic [        1:0]   low_dist;
-  logic                 a_ahead;
-  logic                 b_ahead;
-  logic [ NEAR_W-1:0]   near_a;
-  logic [ NEAR_W-1:0]   near_b;
-  logic [   NEAR_W:0]   diff_u;
-  logic [ NEAR_W-1:0]   diff_v;
-  logic                 near_neg;
-  logic [  EXP_W-1:0]   near_base;
-  logic [ NEAR_W-1:0]   limit_mark;
-  logic [ NEAR_W-1:0]   lead_u;
-  logic [ NEAR_W-1:0]   lead_v;
-  logic [  CNT_W-1:0]   count_u;
-  logic [  CNT_W-1:0]   count_v;
-  logic [  CNT_W-1:0]   count;
-  logic [ NEAR_W-1:0]   near_diff;
-  logic [ NEAR_W-1:0]   near_shift;
-  logic                 near_msb;
-  logic                 near_limited;
-  logic [ NEAR_W-1:0]   near_norm;
-  logic [  EXP_W-1:0]   near_exp;
-  logic                 near_zero;
-  logic                 near_sign;
-  logic                 near_pick;
-  logic [  FMT_W-1:0]   near_sum;
+  logic [        1:0] low_dist;
+  logic               a_ahead;
+  logic               b_ahead;
+  logic [ NEAR_W-1:0] near_a;
+  logic [ NEAR_W-1:0] near_b;
+  logic [   NEAR_W:0] diff_u;
+  logic [ NEAR_W-1:0] diff_v;
+  logic               near_neg;
+  logic [  EXP_W-1:0] near_base;
+  logic [ NEAR_W-1:0] limit_mark;
+  logic [ NEAR_W-1:0] lead_u;
+  logic [ NEAR_W-1:0] lead_v;
+  logic [  CNT_W-1:0] count_u;
+  logic [  CNT_W-1:0] count_v;
+  logic [  CNT_W-1:0] count;
+  logic [ NEAR_W-1:0] near_diff;
+  logic [ NEAR_W-1:0] near_shift;
+  logic               near_msb;
+  logic               near_limited;
+  logic [ NEAR_W-1:0] near_norm;
+  logic [  EXP_W-1:0] near_exp;
+  logic               near_zero;
+  logic               near_sign;
+  logic               near_pick;
+  logic [  FMT_W-1:0] near_sum;
 
   // Leading ones of a - b for a > b, placed at the true position or one above
   function automatic logic [NEAR_W-1:0] lead_of(input logic [NEAR_W-1:0] a,
@@ -191,17 +191,17 @@ module rl_l2_atom_fadd #(
   // The low three bits add the half-ulp for both normalisations, and their
   // carry picks the upper sum or the upper sum plus one.
   always_comb begin
-    far_addend  = eff_sub ? ~far_small : far_small;
-    inject      = eff_sub ? INJECT_SUB : INJECT_ADD;
-    inject_ov   = eff_sub ? INJECT_SUB_OV : INJECT_ADD_OV;
-    low         = {1'b0, far_big[LOW_W-1:0]} + {1'b0, far_addend[LOW_W-1:0]} + {1'b0, inject};
-    low_ov      = {1'b0, far_big[LOW_W-1:0]} + {1'b0, far_addend[LOW_W-1:0]} + {1'b0, inject_ov};
-    upper       = far_big[FAR_W-1:LOW_W] + far_addend[FAR_W-1:LOW_W];
-    upper1      = SIG_W'(({far_big[FAR_W-1:LOW_W], 1'b1} + {far_addend[FAR_W-1:LOW_W], 1'b1}) >> 1);
-    sum         = low[LOW_W] ? upper1 : upper;
-    sum_ov      = low_ov[LOW_W] ? upper1[FRAC_W-1:0] : upper[FRAC_W-1:0];
-    far_ov      = sum[SIG_W-1];
-    far_hidden  = sum[SIG_W-2];
+    far_addend = eff_sub ? ~far_small : far_small;
+    inject     = eff_sub ? INJECT_SUB : INJECT_ADD;
+    inject_ov  = eff_sub ? INJECT_SUB_OV : INJECT_ADD_OV;
+    low        = {1'b0, far_big[LOW_W-1:0]} + {1'b0, far_addend[LOW_W-1:0]} + {1'b0, inject};
+    low_ov     = {1'b0, far_big[LOW_W-1:0]} + {1'b0, far_addend[LOW_W-1:0]} + {1'b0, inject_ov};
+    upper      = far_big[FAR_W-1:LOW_W] + far_addend[FAR_W-1:LOW_W];
+    upper1     = SIG_W'(({far_big[FAR_W-1:LOW_W], 1'b1} + {far_addend[FAR_W-1:LOW_W], 1'b1}) >> 1);
+    sum        = low[LOW_W] ? upper1 : upper;
+    sum_ov     = low_ov[LOW_W] ? upper1[FRAC_W-1:0] : upper[FRAC_W-1:0];
+    far_ov     = sum[SIG_W-1];
+    far_hidden = sum[SIG_W-2];
   end
 
   // Far path: normalise and break ties to even
@@ -288,25 +288,26 @@ module rl_l2_atom_fadd #(
   end
 
 `ifndef SYNTHESIS
-  // Invariants of the two paths
-  always_comb begin
-    if (!out_nan && !out_inf && near_pick && !near_zero) begin
-      a_near_hidden :
-      assert (near_norm[NEAR_W-1] == (near_exp != '0))
-      else $error("rl_l2_atom_fadd: near result not normalised");
-      a_near_exact :
-      assert (!near_norm[0])
-      else $error("rl_l2_atom_fadd: near result lost a bit");
-    end
-    if (!out_nan && !out_inf && !near_pick) begin
-      a_far_hidden :
-      assert (far_inf || far_ov || (far_hidden == (far_exp != '0)))
-      else $error("rl_l2_atom_fadd: far result not normalised");
-    end
-    a_nan_default :
-    assert ((o_sum[FMT_W-2-:EXP_W] != EXP_MAX) || (o_sum[FRAC_W-1:0] == '0) || (o_sum == QNAN))
-    else $error("rl_l2_atom_fadd: NaN result is not the default NaN");
-  end
+  // Path invariants, checked once the inputs have settled
+  logic finite_sum;
+  assign finite_sum = !out_nan && !out_inf;
+
+  a_near_hidden :
+  assert final (!(finite_sum && near_pick && !near_zero) ||
+                (near_norm[NEAR_W-1] == (near_exp != '0)))
+  else $error("rl_l2_atom_fadd: near result not normalised");
+
+  a_near_exact :
+  assert final (!(finite_sum && near_pick && !near_zero) || !near_norm[0])
+  else $error("rl_l2_atom_fadd: near result lost a bit");
+
+  a_far_hidden :
+  assert final (!(finite_sum && !near_pick) || far_inf || far_ov || (far_hidden == (far_exp != '0)))
+  else $error("rl_l2_atom_fadd: far result not normalised");
+
+  a_nan_default :
+  assert final ((o_sum[FMT_W-2-:EXP_W] != EXP_MAX) || (o_sum[FRAC_W-1:0] == '0) || (o_sum == QNAN))
+  else $error("rl_l2_atom_fadd: NaN result is not the default NaN");
 `endif
 
 endmodule

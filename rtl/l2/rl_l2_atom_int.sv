@@ -27,18 +27,18 @@ module rl_l2_atom_int
   // comparator serves both sizes. The top bits are then flipped for a
   // signed compare, which makes it an unsigned one.
   always_comb begin
-    wide        = (i_asize == ASIZE_64);
-    signed_cmp  = (i_aop == AOP_SMIN) || (i_aop == AOP_SMAX);
-    old_ext     = wide ? i_old : {{HALF_W{signed_cmp && i_old[HALF_W-1]}}, i_old[HALF_W-1:0]};
+    wide = (i_asize == ASIZE_64);
+    signed_cmp = (i_aop == AOP_SMIN) || (i_aop == AOP_SMAX);
+    old_ext = wide ? i_old : {{HALF_W{signed_cmp && i_old[HALF_W-1]}}, i_old[HALF_W-1:0]};
     operand_ext = wide ? i_operand : {{HALF_W{signed_cmp && i_operand[HALF_W-1]}},
                                       i_operand[HALF_W-1:0]};
-    old_ext[WORD_W-1]     = old_ext[WORD_W-1] ^ signed_cmp;
+    old_ext[WORD_W-1] = old_ext[WORD_W-1] ^ signed_cmp;
     operand_ext[WORD_W-1] = operand_ext[WORD_W-1] ^ signed_cmp;
   end
 
   // Compare
   always_comb begin
-    order    = {1'b0, old_ext} - {1'b0, operand_ext};
+    order = {1'b0, old_ext} - {1'b0, operand_ext};
     old_less = order[WORD_W];
     cas_hit  = (i_old[HALF_W-1:0] == i_compare[HALF_W-1:0]) &&
                (!wide || (i_old[WORD_W-1:HALF_W] == i_compare[WORD_W-1:HALF_W]));
@@ -63,11 +63,9 @@ module rl_l2_atom_int
   end
 
 `ifndef SYNTHESIS
-  always_comb begin
-    a_narrow_upper_zero :
-    assert (wide || (o_result[WORD_W-1:HALF_W] == '0))
-    else $error("rl_l2_atom_int: 32-bit result with upper half set");
-  end
+  a_narrow_upper_zero :
+  assert final (wide || (o_result[WORD_W-1:HALF_W] == '0))
+  else $error("rl_l2_atom_int: 32-bit result with upper half set");
 `endif
 
 endmodule

@@ -73,8 +73,8 @@ module rl_l2_mshr
     logic [L2_GEN_W-1:0] gen;
   } mshr_line_t;
 
-  // The head burst streams R beats; a second burst on the same ID may wait
-  // behind it, so each MSHR keeps at most two bursts open.
+  // At most two bursts are open per MSHR, and the second one returns behind
+  // the head burst because both use the same ID.
   typedef struct packed {
     logic                valid;
     logic [N_SECTOR-1:0] sectors;
