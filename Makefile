@@ -39,8 +39,13 @@ elab:
 test: test-unit
 	$(PYTHON) dv/cocotb/run_tests.py --build $(BUILD)/sim --jobs $(JOBS)
 
+UNITS := xbar l1 l2 l2_mshr
+
 test-unit:
 	$(PYTHON) -m pytest -q dv/cocotb/test_model_unit.py
+	for unit in $(UNITS); do \
+	  $(PYTHON) dv/unit/$$unit/run.py --build $(BUILD)/unit/$$unit || exit 1; \
+	done
 
 model:
 	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model

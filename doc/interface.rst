@@ -266,13 +266,18 @@ response. Stores and atomics to one byte are performed in one order, which is
 fixed by these rules and is otherwise free:
 
 #. Requests of one CU to one line reach the L2 in the order they were accepted,
-   whatever their warps and opcodes.
+   whatever their warps and opcodes. The one exception is a store-release,
+   which is held in the tile and reaches the L2 only when its release condition
+   holds. Requests of other warps can pass it, while the requests of its own
+   warp to its line wait behind it.
 #. A store or atomic whose response was presented before another request was
    accepted is performed before that request reaches the L2.
 
 A workgroup-scope load returns, for each sector, either what the L2 held at one
 point between the sector's last *refresh point* and the load's response, or the
-same as a bypass load would. The refresh points of a sector in one CU's L1 are
+same as a bypass load would. That point is never before a store or atomic of
+the same CU to the sector that was accepted before the load, because such a
+store is itself a refresh point and reaches the L2 ahead of the load's fetch. The refresh points of a sector in one CU's L1 are
 reset, the acceptance of any store, atomic or bypass load of that CU that
 touches the sector, and the response of a device- or system-scope acquire of
 that CU. A sector read from the L1 by one load is never older than its last
