@@ -39,22 +39,37 @@ CONTROL_WORDS = re.compile(
 )
 
 
+UNIT_PREFIXES = [
+    ("rl_l2_atom", "atom"),
+    ("rl_l2_mshr", "l2_mshr"),
+    ("rl_l2_wb", "l2_mshr"),
+    ("rl_mem_mux", "l2_mshr"),
+    ("rl_l2_", "l2"),
+    ("rl_l1", "l1"),
+    ("rl_xbar", "xbar"),
+]
+
+
 def unit_of(path: Path) -> str:
-    parts = path.relative_to(ROOT / "rtl").parts
-    return parts[0] if len(parts) > 1 else path.stem
+    for prefix, unit in UNIT_PREFIXES:
+        if path.name.startswith(prefix):
+            return unit
+    return path.parent.name
 
 
 def candidate_lines(files):
     out = []
     for path in files:
-        in_checks = False
+        # Assertions are not product logic, and the synthesis-only macro
+        # tiling never runs in simulation, so neither is drawn from.
+        skip = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             stripped = text.strip()
-            if stripped.startswith("`ifndef SYNTHESIS"):
-                in_checks = True
-            if in_checks:
-                if stripped.startswith("`endif"):
-                    in_checks = False
+            if stripped.startswith(("`ifndef SYNTHESIS", "`ifdef SYNTHESIS")):
+                skip = True
+            if skip:
+                if stripped.startswith(("`endif", "`else")):
+                    skip = False
                 continue
             if not stripped or stripped.startswith("//"):
                 continue
