@@ -12,7 +12,10 @@ module rl_l2_atom
   localparam int unsigned LANE_W = HALF_W / 2
 ) (
   input  logic              i_clk,
+  // The ALU holds no control state, so only the assertions use the reset.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic              i_rst_n,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic              i_valid,
   input  logic [       3:0] i_aop,
   input  logic              i_asize,
@@ -102,7 +105,10 @@ module rl_l2_atom
   assign o_result = result_r;
 
 `ifndef SYNTHESIS
-  logic filled_r;
+  logic       filled_r;
+  logic [5:0] controls;
+
+  assign controls = {i_aop, i_asize, i_forward};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -117,9 +123,7 @@ module rl_l2_atom
   else $error("rl_l2_atom: reserved atomic operation");
 
   a_controls_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
-      {i_aop, i_asize, i_forward}
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(controls))
   else $error("rl_l2_atom: unknown control input");
 
   a_forward_filled :

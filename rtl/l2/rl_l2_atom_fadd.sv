@@ -22,14 +22,15 @@ module rl_l2_atom_fadd #(
   localparam int unsigned LOW_W = 3;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
 
-  // Field layout of the far sum: the integer bits sit at the top, then the
-  // fraction, then the guard and sticky positions of the low part.
+  // Half-ulp injections into the low bits of the far sum, for a result in
+  // [1, 2) and for one that carries into [2, 4). A subtraction adds one more
+  // to complete the two's complement of the small operand.
   localparam logic [LOW_W-1:0] INJECT_ADD = 3'd2;
-  localparam logic [LOW_W-1:0] INJECT_ADD_OV = 3'd4;
+  localparam logic [LOW_W-1:0] INJECT_ADD_CARRY = 3'd4;
   localparam logic [LOW_W-1:0] INJECT_SUB = 3'd3;
-  localparam logic [LOW_W-1:0] INJECT_SUB_OV = 3'd5;
+  localparam logic [LOW_W-1:0] INJECT_SUB_CARRY = 3'd5;
 
-  localparam logic [FMT_W-1:0] QNAN = {1'b0, EXP_MAX, 1'b1, {(FRAC_W - 1) {1'b0}}};
+  localparam logic [FMT_W-1:0] DEFAULT_NAN = {1'b0, EXP_MAX, 1'b1, {(FRAC_W - 1) {1'b0}}};
 
   logic               sign_a;
   logic               sign_b;
@@ -54,7 +55,7 @@ module rl_l2_atom_fadd #(
   logic [    EXP_W:0] diff_ab;
   logic [    EXP_W:0] diff_ba;
   logic               swap;
-  logic               dist_le1;
+  logic               near_range;
   logic [  FAR_W-1:0] place_a;
   logic [  FAR_W-1:0] place_b;
   logic [2*FAR_W-1:0] shift_a;
@@ -64,18 +65,22 @@ module rl_l2_atom_fadd #(
   logic [  FAR_W-1:0] far_big;
   logic [  FAR_W-1:0] far_small;
   logic [  FAR_W-1:0] far_addend;
+  logic [    LOW_W:0] big_low;
+  logic [    LOW_W:0] addend_low;
+  logic [  SIG_W-1:0] big_high;
+  logic [  SIG_W-1:0] addend_high;
   logic [  LOW_W-1:0] inject;
-  logic [  LOW_W-1:0] inject_ov;
-  logic [    LOW_W:0] low;
-  logic [    LOW_W:0] low_ov;
+  logic [  LOW_W-1:0] inject_carry;
+  logic [    LOW_W:0] low_sum;
+  logic [    LOW_W:0] low_sum_carry;
   logic [  SIG_W-1:0] upper;
-  logic [  SIG_W-1:0] upper1;
-  logic [  SIG_W-1:0] sum;
-  logic [ FRAC_W-1:0] sum_ov;
-  logic               far_ov;
+  logic [  SIG_W-1:0] upper_plus_one;
+  logic [  SIG_W-1:0] far_sig;
+  logic [ FRAC_W-1:0] far_sig_carry;
+  logic               far_carry;
   logic               far_hidden;
-  logic [ FRAC_W-1:0] round;
-  logic [ FRAC_W-1:0] round_ov;
+  logic [ FRAC_W-1:0] round_frac;
+  logic [ FRAC_W-1:0] round_frac_carry;
   logic [  EXP_W-1:0] exp_big;
   logic [  EXP_W-1:0] far_base;
   logic [  EXP_W-1:0] far_exp;
@@ -89,21 +94,22 @@ module rl_l2_atom_fadd #(
   logic               b_ahead;
   logic [ NEAR_W-1:0] near_a;
   logic [ NEAR_W-1:0] near_b;
-  logic [   NEAR_W:0] diff_u;
-  logic [ NEAR_W-1:0] diff_v;
+  logic [   NEAR_W:0] near_diff_ab;
+  logic [ NEAR_W-1:0] near_diff_ba;
   logic               near_neg;
   logic [  EXP_W-1:0] near_base;
   logic [ NEAR_W-1:0] limit_mark;
-  logic [ NEAR_W-1:0] lead_u;
-  logic [ NEAR_W-1:0] lead_v;
-  logic [  CNT_W-1:0] count_u;
-  logic [  CNT_W-1:0] count_v;
+  logic [ NEAR_W-1:0] lead_ab;
+  logic [ NEAR_W-1:0] lead_ba;
+  logic [  CNT_W-1:0] count_ab;
+  logic [  CNT_W-1:0] count_ba;
   logic [  CNT_W-1:0] count;
   logic [ NEAR_W-1:0] near_diff;
   logic [ NEAR_W-1:0] near_shift;
   logic               near_msb;
   logic               near_limited;
-  logic [ NEAR_W-1:0] near_norm;
+  logic               near_keep;
+  logic [ FRAC_W-1:0] near_frac;
   logic [  EXP_W-1:0] near_exp;
   logic               near_zero;
   logic               near_sign;
@@ -166,10 +172,10 @@ module rl_l2_atom_fadd #(
 
   // Far path: exponent difference
   always_comb begin
-    diff_ab  = {1'b0, eff_exp_a} - {1'b0, eff_exp_b};
-    diff_ba  = {1'b0, eff_exp_b} - {1'b0, eff_exp_a};
-    swap     = diff_ab[EXP_W];
-    dist_le1 = (diff_ab == '0) || (diff_ab == (EXP_W + 1)'(1)) || (diff_ba == (EXP_W + 1)'(1));
+    diff_ab    = {1'b0, eff_exp_a} - {1'b0, eff_exp_b};
+    diff_ba    = {1'b0, eff_exp_b} - {1'b0, eff_exp_a};
+    swap       = diff_ab[EXP_W];
+    near_range = (diff_ab == '0) || (diff_ab == (EXP_W + 1)'(1)) || (diff_ba == (EXP_W + 1)'(1));
   end
 
   // Far path: alignment
@@ -191,40 +197,44 @@ module rl_l2_atom_fadd #(
   // The low three bits add the half-ulp for both normalisations, and their
   // carry picks the upper sum or the upper sum plus one.
   always_comb begin
-    far_addend = eff_sub ? ~far_small : far_small;
-    inject     = eff_sub ? INJECT_SUB : INJECT_ADD;
-    inject_ov  = eff_sub ? INJECT_SUB_OV : INJECT_ADD_OV;
-    low        = {1'b0, far_big[LOW_W-1:0]} + {1'b0, far_addend[LOW_W-1:0]} + {1'b0, inject};
-    low_ov     = {1'b0, far_big[LOW_W-1:0]} + {1'b0, far_addend[LOW_W-1:0]} + {1'b0, inject_ov};
-    upper      = far_big[FAR_W-1:LOW_W] + far_addend[FAR_W-1:LOW_W];
-    upper1     = SIG_W'(({far_big[FAR_W-1:LOW_W], 1'b1} + {far_addend[FAR_W-1:LOW_W], 1'b1}) >> 1);
-    sum        = low[LOW_W] ? upper1 : upper;
-    sum_ov     = low_ov[LOW_W] ? upper1[FRAC_W-1:0] : upper[FRAC_W-1:0];
-    far_ov     = sum[SIG_W-1];
-    far_hidden = sum[SIG_W-2];
+    far_addend     = eff_sub ? ~far_small : far_small;
+    big_low        = {1'b0, far_big[LOW_W-1:0]};
+    addend_low     = {1'b0, far_addend[LOW_W-1:0]};
+    big_high       = far_big[FAR_W-1:LOW_W];
+    addend_high    = far_addend[FAR_W-1:LOW_W];
+    inject         = eff_sub ? INJECT_SUB : INJECT_ADD;
+    inject_carry   = eff_sub ? INJECT_SUB_CARRY : INJECT_ADD_CARRY;
+    low_sum        = big_low + addend_low + {1'b0, inject};
+    low_sum_carry  = big_low + addend_low + {1'b0, inject_carry};
+    upper          = big_high + addend_high;
+    upper_plus_one = SIG_W'(({big_high, 1'b1} + {addend_high, 1'b1}) >> 1);
+    far_sig        = low_sum[LOW_W] ? upper_plus_one : upper;
+    far_sig_carry  = low_sum_carry[LOW_W] ? upper_plus_one[FRAC_W-1:0] : upper[FRAC_W-1:0];
+    far_carry      = far_sig[SIG_W-1];
+    far_hidden     = far_sig[SIG_W-2];
   end
 
   // Far path: normalise and break ties to even
   always_comb begin
-    round       = {sum[FRAC_W-2:0], low[LOW_W-1]};
-    round[0]    = round[0] && (low[LOW_W-2:0] != '0);
-    round_ov    = sum_ov;
-    round_ov[0] = round_ov[0] && (low_ov[LOW_W-1:0] != '0);
-    far_frac    = far_ov ? round_ov : round;
+    round_frac          = {far_sig[FRAC_W-2:0], low_sum[LOW_W-1]};
+    round_frac[0]       = round_frac[0] && (low_sum[LOW_W-2:0] != '0);
+    round_frac_carry    = far_sig_carry;
+    round_frac_carry[0] = round_frac_carry[0] && (low_sum_carry[LOW_W-1:0] != '0);
+    far_frac            = far_carry ? round_frac_carry : round_frac;
   end
 
   // Far path: exponent and overflow
   always_comb begin
     exp_big  = swap ? eff_exp_b : eff_exp_a;
     far_base = exp_big - EXP_W'(eff_sub);
-    if (far_ov) begin
+    if (far_carry) begin
       far_exp = far_base + 1'b1;
     end else if (far_hidden) begin
       far_exp = far_base;
     end else begin
       far_exp = far_base - 1'b1;
     end
-    far_inf  = far_ov && (far_base == EXP_MAX - 1'b1);
+    far_inf  = far_carry && (far_base == EXP_MAX - 1'b1);
     far_sign = swap ? sign_b : sign_a;
     far_sum  = far_inf ? {far_sign, EXP_MAX, {FRAC_W{1'b0}}} : {far_sign, far_exp, far_frac};
   end
@@ -234,13 +244,13 @@ module rl_l2_atom_fadd #(
   // is ahead. When the distance is larger the near result is not used.
   always_comb begin
     low_dist = eff_exp_a[1:0] - eff_exp_b[1:0];
-    a_ahead  = (low_dist == 2'd1);
-    b_ahead  = (low_dist == 2'd3);
-    near_a   = a_ahead ? {sig_a, 1'b0} : {1'b0, sig_a};
-    near_b   = b_ahead ? {sig_b, 1'b0} : {1'b0, sig_b};
-    diff_u   = {1'b0, near_a} - {1'b0, near_b};
-    diff_v   = near_b - near_a;
-    near_neg = diff_u[NEAR_W];
+    a_ahead = (low_dist == 2'd1);
+    b_ahead = (low_dist == 2'd3);
+    near_a = a_ahead ? {sig_a, 1'b0} : {1'b0, sig_a};
+    near_b = b_ahead ? {sig_b, 1'b0} : {1'b0, sig_b};
+    near_diff_ab = {1'b0, near_a} - {1'b0, near_b};
+    near_diff_ba = near_b - near_a;
+    near_neg = near_diff_ab[NEAR_W];
   end
 
   // Near path: leading-zero anticipation
@@ -248,36 +258,37 @@ module rl_l2_atom_fadd #(
   // subnormal. Both orders are predicted, and the sign picks one count.
   always_comb begin
     near_base = a_ahead ? eff_exp_b : eff_exp_a;
-    for (int unsigned bit_idx = 0; bit_idx < NEAR_W; bit_idx++) begin
-      limit_mark[bit_idx] = ({1'b0, near_base} == (EXP_W + 1)'(NEAR_W - 1 - bit_idx));
+    for (int unsigned position = 0; position < NEAR_W; position++) begin
+      limit_mark[position] = ({1'b0, near_base} == (EXP_W + 1)'(NEAR_W - 1 - position));
     end
-    lead_u  = lead_of(near_a, near_b) | limit_mark;
-    lead_v  = lead_of(near_b, near_a) | limit_mark;
-    count_u = lzc({lead_u, 1'b1, {(LZC_W - NEAR_W - 1) {1'b0}}});
-    count_v = lzc({lead_v, 1'b1, {(LZC_W - NEAR_W - 1) {1'b0}}});
+    lead_ab  = lead_of(near_a, near_b) | limit_mark;
+    lead_ba  = lead_of(near_b, near_a) | limit_mark;
+    count_ab = lzc({lead_ab, 1'b1, {(LZC_W - NEAR_W - 1) {1'b0}}});
+    count_ba = lzc({lead_ba, 1'b1, {(LZC_W - NEAR_W - 1) {1'b0}}});
   end
 
   // Near path: normalise
   // The prediction can be one short, which shows as a clear top bit after
   // the shift and costs one more position, unless the mark set the count.
   always_comb begin
-    near_diff    = near_neg ? diff_v : diff_u[NEAR_W-1:0];
-    count        = near_neg ? count_v : count_u;
+    near_diff    = near_neg ? near_diff_ba : near_diff_ab[NEAR_W-1:0];
+    count        = near_neg ? count_ba : count_ab;
     near_shift   = near_diff << count;
     near_msb     = near_shift[NEAR_W-1];
     near_limited = ({{(EXP_W - CNT_W) {1'b0}}, count} == near_base);
-    near_norm    = (near_msb || near_limited) ? near_shift : {near_shift[NEAR_W-2:0], 1'b0};
+    near_keep    = near_msb || near_limited;
+    near_frac    = near_keep ? near_shift[FRAC_W:1] : near_shift[FRAC_W-1:0];
     near_exp     = near_base - EXP_W'(count) + EXP_W'(near_msb);
     near_zero    = (near_a == near_b);
     near_sign    = near_neg ? sign_b : sign_a;
-    near_sum     = {near_sign, near_exp, near_norm[FRAC_W:1]};
-    near_pick    = eff_sub && dist_le1 && !near_diff[NEAR_W-1];
+    near_sum     = {near_sign, near_exp, near_frac};
+    near_pick    = eff_sub && near_range && !near_diff[NEAR_W-1];
   end
 
   // Result
   always_comb begin
     if (out_nan) begin
-      o_sum = QNAN;
+      o_sum = DEFAULT_NAN;
     end else if (out_inf) begin
       o_sum = {inf_sign, EXP_MAX, {FRAC_W{1'b0}}};
     end else if (near_pick) begin
@@ -289,24 +300,29 @@ module rl_l2_atom_fadd #(
 
 `ifndef SYNTHESIS
   // Path invariants, checked once the inputs have settled
-  logic finite_sum;
-  assign finite_sum = !out_nan && !out_inf;
+  logic finite;
+  logic near_hidden;
+  logic near_lost;
+  logic nan_sum;
+  assign finite      = !out_nan && !out_inf;
+  assign near_hidden = near_keep ? near_shift[NEAR_W-1] : near_shift[NEAR_W-2];
+  assign near_lost   = near_keep && near_shift[0];
+  assign nan_sum     = (o_sum[FMT_W-2-:EXP_W] == EXP_MAX) && (o_sum[FRAC_W-1:0] != '0);
 
   a_near_hidden :
-  assert final (!(finite_sum && near_pick && !near_zero) ||
-                (near_norm[NEAR_W-1] == (near_exp != '0)))
+  assert final (!(finite && near_pick && !near_zero) || (near_hidden == (near_exp != '0)))
   else $error("rl_l2_atom_fadd: near result not normalised");
 
   a_near_exact :
-  assert final (!(finite_sum && near_pick && !near_zero) || !near_norm[0])
+  assert final (!(finite && near_pick && !near_zero) || !near_lost)
   else $error("rl_l2_atom_fadd: near result lost a bit");
 
   a_far_hidden :
-  assert final (!(finite_sum && !near_pick) || far_inf || far_ov || (far_hidden == (far_exp != '0)))
+  assert final (!(finite && !near_pick) || far_inf || far_carry || (far_hidden == (far_exp != '0)))
   else $error("rl_l2_atom_fadd: far result not normalised");
 
   a_nan_default :
-  assert final ((o_sum[FMT_W-2-:EXP_W] != EXP_MAX) || (o_sum[FRAC_W-1:0] == '0) || (o_sum == QNAN))
+  assert final (!nan_sum || (o_sum == DEFAULT_NAN))
   else $error("rl_l2_atom_fadd: NaN result is not the default NaN");
 `endif
 

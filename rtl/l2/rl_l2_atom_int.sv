@@ -17,7 +17,7 @@ module rl_l2_atom_int
   logic              signed_cmp;
   logic [WORD_W-1:0] old_ext;
   logic [WORD_W-1:0] operand_ext;
-  logic [  WORD_W:0] order;
+  logic [  WORD_W:0] old_minus_operand;
   logic              old_less;
   logic              cas_hit;
   logic [WORD_W-1:0] result;
@@ -38,8 +38,8 @@ module rl_l2_atom_int
 
   // Compare
   always_comb begin
-    order = {1'b0, old_ext} - {1'b0, operand_ext};
-    old_less = order[WORD_W];
+    old_minus_operand = {1'b0, old_ext} - {1'b0, operand_ext};
+    old_less = old_minus_operand[WORD_W];
     cas_hit  = (i_old[HALF_W-1:0] == i_compare[HALF_W-1:0]) &&
                (!wide || (i_old[WORD_W-1:HALF_W] == i_compare[WORD_W-1:HALF_W]));
   end
