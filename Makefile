@@ -46,7 +46,7 @@ elab:
 test: test-unit
 	$(PYTHON) dv/cocotb/run_tests.py --build $(BUILD)/sim --jobs $(JOBS)
 
-UNITS := xbar l1 l2 l2_mshr atom
+UNITS := common xbar l1 l2 l2_mshr atom
 
 test-unit:
 	$(PYTHON) -m pytest -q dv/cocotb/test_model_unit.py
@@ -56,3 +56,24 @@ test-unit:
 
 model:
 	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
+
+# Synthesis and timing on ASAP7, whole top unless SYN_DESIGN names a unit
+SYN_DESIGN ?= $(TOP)
+SYN_BUILD  ?= $(BUILD)/synth
+SYN_CORES  ?= 2
+SYN_FLOW    = $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk RL_ROOT=$(CURDIR) \
+              DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(SYN_CORES)
+SYN_EXPECT  = $(if $(filter rl_top,$(SYN_DESIGN)),--expect 'g_tile*u_l1' u_xbar 'g_bank*u_bank' 'g_dram*u_mux')
+
+.PHONY: synth mutants
+synth:
+	mkdir -p $(SYN_BUILD)
+	$(SYN_FLOW) synth vars
+	FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/report.py --work $(SYN_BUILD) --design $(SYN_DESIGN) $(SYN_EXPECT)
+
+# Planted faults of the units whose own tests pass
+MUTANT_UNITS ?= common xbar l1 l2 l2_mshr
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --build $(BUILD)/mutants --jobs $(JOBS)

@@ -385,7 +385,10 @@ that line is outstanding on its port. RREADY and BREADY are normally high.
 Reset
 -----
 
-Every ready output is low while ``i_rst_n`` is low. After reset the L2 banks
+Reset is synchronous. From the first rising edge that samples ``i_rst_n`` low,
+every ready output is low, and it stays low while ``i_rst_n`` is low. A
+handshake that completes on that first edge is abandoned on both sides, because
+the blocks attached to the ports are reset at the same edge. After reset the L2 banks
 clear their tags, which takes 64 cycles, and ``o_cu_req_ready`` stays low until
 that has ended. A request presented in the first cycle after reset is held by
 the CU and accepted once ready rises. Reset abandons everything in flight: no
@@ -393,14 +396,217 @@ response is presented for a request accepted before reset, and the L1 and L2
 contents, including dirty lines not yet written back, are lost. The DRAM, host
 and CU models are reset with the block.
 
-Host port and registers
------------------------
+Host port
+---------
 
-The host window, generations, system-scope acquires and the APB registers come
-with the system-scope and register units, which are not built in this release.
-Until then the host port issues nothing (its valids are low and its RREADY and
-BREADY are high), every APB access completes in its first access cycle with
-PSLVERR set and PRDATA zero, and ``o_irq`` stays low.
+The host window, generations and system-scope acquires come with the
+system-scope unit, which is not built in this release. Until then the host port
+issues nothing (its valids are low and its RREADY and BREADY are high).
+
+Registers
+---------
+
+The APB port reaches a block of 32-bit registers at word-aligned byte
+addresses. An access completes in its first access cycle, except a write to
+``WIN_CTRL`` (see Host window registers). A read returns the register as it was
+at the end of the setup cycle. A write takes effect at the end of its last
+access cycle and changes only the bytes whose PSTRB bit is set. PPROT is
+ignored, and PREADY is low while reset is asserted.
+
+The access has no effect and ends with PSLVERR for an address that holds no
+register (every address that is not a multiple of four is one of them), for a
+write to a read-only register, and for a write to the window base or limit
+while the window is enabled. PRDATA is zero on a write and whenever PSLVERR is
+set. Reserved bits read as zero and ignore writes. The software register header
+``rl_regs.h`` gives these offsets, masks and shifts.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x524C0100
+     - Project code ``RL`` (0x524C) in bits 31 to 16, major version in bits 15
+       to 8, minor version in bits 7 to 0 (version 1.0)
+   * - 0x010, 0x014
+     - ``WIN_BASE_LO``, ``WIN_BASE_HI``
+     - RW, refused while enabled
+     - 0
+     - First line of the host window: address bits 31 to 7 in bits 31 to 7 of
+       the low word, address bits 39 to 32 in bits 7 to 0 of the high word
+   * - 0x018, 0x01C
+     - ``WIN_LIMIT_LO``, ``WIN_LIMIT_HI``
+     - RW, refused while enabled
+     - 0
+     - Last line of the host window, laid out like the base
+   * - 0x020
+     - ``WIN_CTRL``
+     - RW, held
+     - 0
+     - Bit 0 ``ENABLE``
+   * - 0x024
+     - ``GENERATION``
+     - RO
+     - 0
+     - Bits 3 to 0: current generation of the window lines
+   * - 0x028
+     - ``SCRUB_STATUS``
+     - RO
+     - 0
+     - Bits 3 to 0: the scrubber of bank n is sweeping. Bit 8: a generation
+       advance waits for a sweep
+   * - 0x030
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - Bits 5 to 1: bit n is set by an error of cause n
+   * - 0x034
+     - ``ERR_CAUSE``
+     - RO
+     - 0
+     - Bits 2 to 0: cause of the first error, 0 when none is logged
+   * - 0x038, 0x03C
+     - ``ERR_ADDR_LO``, ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - Address of the first error: bits 31 to 0 in the low word, bits 39 to 32
+       in bits 7 to 0 of the high word
+   * - 0x040
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Bits 5 to 1: bit n lets cause n raise ``o_irq``
+   * - 0x080
+     - ``CNT_CTRL``
+     - RW
+     - 0
+     - Bit 0 ``CLEAR``: writing 1 clears every counter, reads as 0. Bit 1
+       ``FREEZE``: the counters hold while it is set
+   * - 0x100 to 0x164
+     - Counters
+     - RO
+     - 0
+     - Thirteen 64-bit counters (see Counters)
+   * - 0x170
+     - ``RELEASE_WAIT_MAX``
+     - RO
+     - 0
+     - Bits 15 to 0: longest release wait reported by a scope engine, in cycles
+
+Host window registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The window holds every line whose line address LA lies between the base and
+the limit, both included, so it is empty when the limit is below the base. For
+example, a 4 GiB window at 512 GiB (``0x80_0000_0000`` to
+``0x80_FFFF_FFFF``) is set up by writing 0 to ``WIN_BASE_LO``, 0x80 to
+``WIN_BASE_HI``, 0xFFFFFF80 to ``WIN_LIMIT_LO``, 0x80 to ``WIN_LIMIT_HI`` and
+then 1 to ``WIN_CTRL``.
+
+The base and limit can be written only while ``ENABLE`` is 0. A write to
+``WIN_CTRL`` with PSTRB bit 0 set is held with PREADY low until no window fetch
+or write-through is outstanding. While it waits, the banks hold back new window
+fetches and write-throughs, so the write completes once those already
+outstanding have finished, and it always takes at least two access cycles. A
+write to ``WIN_CTRL`` without PSTRB bit 0 changes nothing and is not held.
+
+Until the system-scope unit is built, no window traffic exists, so a held write
+takes exactly two access cycles, ``GENERATION`` and ``SCRUB_STATUS`` read 0,
+and the window registers have no effect on the traffic.
+
+Errors and interrupt
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Error causes
+   :header-rows: 1
+
+   * - Cause
+     - Name
+     - Reported by
+     - Address
+   * - 1
+     - ``MALFORMED``
+     - L1 tile, malformed request
+     - Request address
+   * - 2
+     - ``DRAM_READ``
+     - L2 bank, AXI read error on a DRAM fetch
+     - Line address
+   * - 3
+     - ``DRAM_WB``
+     - L2 bank, AXI write error on a write-back
+     - Line address
+   * - 4
+     - ``HOST_READ``
+     - Read error on a host fetch
+     - Line address
+   * - 5
+     - ``HOST_WRITE``
+     - Write error on a write-through
+     - Line address
+
+An error sets its bit in ``ERR_STATUS`` at the end of the cycle after it is
+reported. Writing 1 to a bit clears it, and an error reported while the clear
+is being written still sets its bit afterwards. When the status goes from all
+clear to any bit set, ``ERR_CAUSE`` and the ``ERR_ADDR`` words capture that
+error. They keep it until every status bit has been cleared, and then read 0.
+
+Several errors can be reported in one cycle. All of their bits are set, and the
+capture takes the first of them in this order: tiles 0 to 3, banks 0 to 3, then
+the system-scope unit. For example, a malformed request at tile 2 and a
+write-back error at bank 1 in the same cycle, with the status clear, set bits 1
+and 3 and capture cause 1 with the request's address.
+
+``o_irq`` is high while some bit is set in both ``ERR_STATUS`` and
+``IRQ_ENABLE``. It is registered, so it follows a change of either register one
+cycle later.
+
+Counters
+~~~~~~~~
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x100
+     - ``CYCLES``
+     - Clock cycles out of reset
+   * - 0x108 + 8n
+     - ``CU_BEATS`` n
+     - Response beats on CU port n (cycles with ``o_cu_rsp_valid[n]`` high)
+   * - 0x128 + 8n
+     - ``DRAM_R_BEATS`` n
+     - R beats on DRAM port n (RVALID and RREADY high)
+   * - 0x138 + 8n
+     - ``DRAM_W_BEATS`` n
+     - W beats on DRAM port n (WVALID and WREADY high)
+   * - 0x148 + 8n
+     - ``ATOMICS`` n
+     - Atomics performed by bank n (0 until the atomic unit is built)
+
+Each counter has its low word at its offset and its high word 4 bytes above.
+A read of a low word also copies the high word of the same counter, taken in
+the same cycle, into a shadow register, and a read of any high word returns the
+shadow. Software reads the low word first and the high word next, and gets one
+consistent value. For example, a counter at 0x1_FFFFFFF0 that wraps its low
+word between the two reads returns 0xFFFFFFF0 and then 1, never 2.
+
+An event presented in cycle n is counted at the end of cycle n+1, so a read
+whose setup cycle is n+2 or later includes it. ``RELEASE_WAIT_MAX`` takes a
+reported wait one cycle later than a counter takes an event, and it is 0 until
+the scope engine is built. A ``CNT_CTRL`` write acts from the events of its own
+last access cycle on. The ``FREEZE`` value written applies to those events and
+later ones. With ``CLEAR``, every counter and ``RELEASE_WAIT_MAX`` are 0 at the
+end of the following cycle, the events of the last access cycle are lost, and
+later events are counted.
 
 Performance
 -----------

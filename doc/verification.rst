@@ -1,6 +1,242 @@
 Verification
 ============
 
+Testbench
+---------
+
+The top-level tests run ``rl_top`` under cocotb on Verilator. A thin wrapper,
+``rl_tb_top``, splits the per-CU packed ports into one set of ports per CU
+(``cu0_req_valid`` to ``cu3_rsp_data``), gives the DRAM and host ports the
+names cocotbext-axi looks for (``dram0_``, ``dram1_`` and ``host_`` followed by
+the plain AXI names) and the APB port the ``apb_`` names of cocotbext-apb. Each
+DRAM port reaches its AxiRam model through latency stages (``rl_axi_delay``).
+
+Memory latency
+~~~~~~~~~~~~~~
+
+AxiRam answers in a cycle or two, so we put a timed FIFO in front of it.
+``rl_axi_delay`` holds each AR and AW beat until ``mem_latency`` cycles have
+passed since it was accepted, and later beats queue behind it. The memory is
+therefore pipelined: 64 reads at 200 cycles take about 200 cycles plus their
+data beats, not 64 times 200. The latency is a wrapper input (0 to 200) that a
+test can change at any time. A beat's release cycle is fixed when it is
+accepted, so a change never withdraws a beat that is already presented. Write
+data goes through a stage with no delay, so the block can hand over a whole
+write-back while its address waits. The stages' ready outputs can be held low
+from Python (``ar_hold``, ``aw_hold``, ``w_hold``), and this is the DRAM
+backpressure the block sees.
+
+Environment
+~~~~~~~~~~~
+
+``rl_env.py`` builds one ``Env`` per test. A single coroutine runs every cycle:
+it samples the CU ports, steps the drivers and the DRAM monitor, and feeds the
+scoreboard (see Reference model).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Role
+   * - ``Env``
+     - 320 MHz clock, synchronous reset, the per-cycle loop, the watchdog and
+       the knobs below
+   * - ``CuDriver`` (one per CU)
+     - Takes requests from a queue, picks a free tag when the test gave none,
+       splits stores into beats and holds each beat until it is accepted. A
+       warp with an acquire or fence outstanding waits. Random gaps can be
+       put between requests and between the beats of a store
+   * - ``DramMonitor``
+     - Checks the DRAM ports at the block side of the latency stages, logs
+       every read and write-back with its strobes and response, and counts R
+       data beats for the streaming target
+   * - AxiRam ``dram0`` and ``dram1``
+     - Share one sparse memory, so a line reads the same from either model.
+       Tests fill the lines they use with random bytes first
+   * - AxiRam ``host``, ``ApbMaster``
+     - Host memory and register accesses
+
+Besides the scoreboard, the environment checks these rules of the interface
+specification:
+
+* Every AR and AW uses the port of its line's bank, AxSIZE 5, INCR, AxCACHE
+  ``0011``, zero AxLOCK, AxPROT and AxQOS, and ID bit 5 equal to bit 0 of the
+  bank. A read starts on a sector and ends inside its line. A write is four
+  beats from the line base with ID bits 4 to 2 clear, and WLAST is on its
+  fourth beat.
+* No line is read while a write of that line is outstanding on its port, and
+  an ID is reused by an outstanding read only for the same line.
+* While reset is asserted, ``o_cu_req_ready``, every RREADY and BREADY and
+  PREADY are low, and ``o_cu_req_ready`` stays low for the first 64 cycles
+  after reset. Every test records faults of this kind, but only the two reset
+  tests fail on them, so one reset fault does not hide the rest of the suite.
+* A test fails when requests are outstanding and nothing has been accepted or
+  answered for 4,000 cycles.
+
+The wrapper asserts that our CU models hold a beat stable until it is
+accepted, that the CU and DRAM ready outputs are low in reset, that the host
+port issues nothing and that ``o_irq`` stays low. ``rl_axi_delay`` asserts
+that the block holds its AXI address and write beats stable until accepted.
+
+Knobs
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Call or name
+     - Effect
+   * - ``set_latency(n)``, ``vary_latency(period, low, high)``
+     - DRAM latency, fixed or redrawn every ``period`` cycles
+   * - ``set_axi_pauses(p)``
+     - Random stalls on every channel of the DRAM and host models and on the
+       ready outputs of the latency stages
+   * - ``set_cu_delays(p, max, beat_p)``
+     - Random gaps between requests and between store beats
+   * - ``read_error_lines``
+     - Every read beat of these lines returns SLVERR. The scoreboard shares
+       the set
+   * - ``write_error_lines``
+     - A write-back to these lines is answered with SLVERR. The data is still
+       written, so the memory holds what the block sent and the model stays
+       exact
+   * - ``hold_reads(True)``
+     - The DRAM models stop taking read addresses, so fetches stay in flight
+   * - ``SCOPE_ENGINE_BUILT``, ``ATOMIC_UNIT_BUILT``
+     - Module flags in ``rl_env.py``. While false, fences, non-relaxed
+       accesses and atomics must get an error response
+
+Tests
+~~~~~
+
+Every test runs on a fixed seed and checks its responses through the
+scoreboard. The tests in ``test_top.py`` are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``test_l1_hit_miss``
+     - Workgroup misses fetch each line once as one four-beat burst, L1 hits
+       and L2 hits add no DRAM read, and six lines in one L1 set evict each
+       other
+   * - ``test_merge_eight_warps``
+     - Eight warps of each CU miss on one line at 200-cycle latency and cause
+       one DRAM read, then merges with mixed sector masks and a ninth warp
+   * - ``test_bypass_loads``
+     - Device- and system-scope loads see acknowledged stores of other CUs and
+       remove the L1 copy, mixed with random stores
+   * - ``test_partial_store_full_read``
+     - Partial stores to lines the L2 does not hold, then full reads from
+       other CUs (fetch and merge)
+   * - ``test_set_conflict_misses``
+     - 17 to 32 misses in flight to one L2 set, then mixed traffic on 32 lines
+       of that set
+   * - ``test_dirty_partial_eviction``
+     - A partially written line is evicted by 24 other lines of its set. The
+       strobes cover the written bytes, and DRAM differs from its old
+       contents only in strobed bytes
+   * - ``test_writeback_reread``
+     - A dirty line is evicted and loaded again while its write-back is in
+       flight. The block waits for the write response and reads again
+   * - ``test_axi_read_error``
+     - SLVERR on the fetch of a line: every waiting load gets ``err``, nothing
+       is installed, and later loads fetch again and succeed
+   * - ``test_axi_write_error``
+     - SLVERR on a write-back: no response carries ``err`` and traffic goes on
+   * - ``test_malformed``
+     - One request of every malformed kind in the Errors section, each
+       answered with one error beat and without effect
+   * - ``test_scope_not_built``
+     - Fences and non-relaxed accesses of every scope
+   * - ``test_atomic_not_built``
+     - Every atomic operation and size
+   * - ``test_reset_mshr_full``
+     - Each CU has 32 lines missing with eight warps merged on each (1,024
+       loads) when reset is asserted. No response follows, and the lines read
+       back normally
+   * - ``test_first_cycle_after_reset``
+     - Reset under traffic, with a store and a load on every port valid from
+       the first cycle after reset and held until ready rises
+   * - ``test_apb_host_idle``
+     - APB accesses end in their first access cycle with PSLVERR and zero
+       PRDATA, the host port stays idle with RREADY and BREADY high, and
+       ``o_irq`` stays low
+   * - ``test_random_seed1`` to ``test_random_seed3``
+     - 20,000 random requests each (loads of every scope, stores with random
+       sector and byte masks, some fences, atomics and malformed requests) over
+       six colliding lines and 96 lines in four L2 sets, from random memory,
+       with random latency, AXI stalls and CU gaps
+   * - ``test_dr01_stale_mshr_replay``
+     - Design-review finding 1
+   * - ``test_dr02_fill_error_not_installed``
+     - Design-review finding 2
+   * - ``test_dr08_victim_in_use``
+     - Design-review finding 8
+   * - ``test_dr11_streaming_misses``
+     - Design-review finding 11 and the miss-streaming target
+   * - ``test_target_hit_bandwidth``
+     - The L2 hit bandwidth target
+
+The three random tests differ in their latency range and in how often the
+DRAM models and CU drivers stall. The stall figure is the chance in each cycle
+that a stall of one to six cycles starts on a channel, and the gap figure the
+chance of a gap of up to six cycles after a request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Latency (cycles)
+     - AXI stall
+     - CU gap
+   * - ``test_random_seed1``
+     - 0 to 40
+     - 0.1
+     - 0.2
+   * - ``test_random_seed2``
+     - 0 to 200
+     - 0.3
+     - 0.4
+   * - ``test_random_seed3``
+     - 100 to 200
+     - 0.2
+     - none
+
+Targets
+~~~~~~~
+
+``test_target_hit_bandwidth`` first loads 1,024 consecutive lines with
+device-scope loads, which makes them resident (four lines per bank and set).
+Then every port streams device-scope four-sector loads to random lines of that
+pool. After 500 cycles of ramp we count, for 20,000 cycles, the requested bytes
+of every response beat that arrives. The figure is that count divided by
+20,000 times 256 bytes, and it must be at least 80%.
+
+``test_dr11_streaming_misses`` runs at 200-cycle latency and reads 1 MiB (8,192
+lines) with device-scope four-sector loads, spread over the four ports. A
+cycle is busy on a port when RVALID and RREADY are both high. Both ports are
+measured over one span, from the first R beat on either port to the last, and
+the worse port must be busy at least 85% of it.
+
+Running
+~~~~~~~
+
+``make test`` runs the model self-tests and then
+
+.. code-block:: sh
+
+   python3 dv/cocotb/run_tests.py --build build/sim --jobs 8 [test ...]
+
+The script builds the testbench once with Verilator (``--assert``,
+``--x-assign unique``, ``--x-initial unique``) and runs every test in its own
+simulator process with ``+verilator+rand+reset+2``, as many at once as
+``--jobs`` allows. It prints one line per test, the target figures and a
+closing line ``N passed, N failed``. It exits with an error when a test fails,
+the build fails or no test ran. The log of each test is
+``build/sim/tests/<test>/sim.log``.
+
 Reference model
 ---------------
 

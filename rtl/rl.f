@@ -21,4 +21,6 @@ rtl/l2/rl_l2_pipe_data.sv
 rtl/l2/rl_l2_pipe.sv
 rtl/l2/rl_l2_bank.sv
 rtl/l2/rl_mem_mux.sv
+rtl/csr/rl_csr_counter.sv
+rtl/csr/rl_csr.sv
 rtl/rl_top.sv

@@ -1,8 +1,8 @@
-// Rillet-L2 top level: four L1 tiles, the crossbar, four L2 banks and the two
-// DRAM port multiplexers. Banks 0 and 1 share DRAM port 0, banks 2 and 3 share
-// DRAM port 1. The host port, the registers and the interrupt are reserved for
-// the system-scope and register units; until those are present the host port
-// stays idle and every APB access completes with PSLVERR.
+// Rillet-L2 top level: four L1 tiles, the crossbar, four L2 banks, the two
+// DRAM port multiplexers and the register block. Banks 0 and 1 share DRAM port
+// 0, banks 2 and 3 share DRAM port 1. The host port is reserved for the
+// system-scope unit; until it is present the host port stays idle and the
+// register block sees an idle window, generation 0 and no scrubber activity.
 module rl_top
   import rl_pkg::*;
 (
@@ -351,6 +351,17 @@ module rl_top
     assign m_b.resp = i_dram_bresp[port];
   end
 
+  // Readies held low through reset, like every other ready output
+  logic run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
   // Host port idle until the system-scope unit drives it
   assign o_host_awvalid = 1'b0;
   assign o_host_awid    = '0;
@@ -366,7 +377,7 @@ module rl_top
   assign o_host_wdata   = '0;
   assign o_host_wstrb   = '0;
   assign o_host_wlast   = 1'b0;
-  assign o_host_bready  = 1'b1;
+  assign o_host_bready  = run_r;
   assign o_host_arvalid = 1'b0;
   assign o_host_arid    = '0;
   assign o_host_araddr  = '0;
@@ -377,12 +388,52 @@ module rl_top
   assign o_host_arcache = AXI_CACHE;
   assign o_host_arprot  = '0;
   assign o_host_arqos   = '0;
-  assign o_host_rready  = 1'b1;
+  assign o_host_rready  = run_r;
 
-  // No registers yet, so every APB access is to an unmapped address
-  assign o_apb_prdata  = '0;
-  assign o_apb_pready  = 1'b1;
-  assign o_apb_pslverr = 1'b1;
-  assign o_irq         = 1'b0;
+  // Registers and counters
+  logic [N_DRAM-1:0]  dram_r_beat;
+  logic [N_DRAM-1:0]  dram_w_beat;
+  logic [LADDR_W-1:0] window_base;
+  logic [LADDR_W-1:0] window_limit;
+  logic               window_enable;
+  logic               window_hold;
+
+  assign dram_r_beat = i_dram_rvalid & o_dram_rready;
+  assign dram_w_beat = o_dram_wvalid & i_dram_wready;
+
+  rl_csr u_csr (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_apb_psel      (i_apb_psel),
+    .i_apb_penable   (i_apb_penable),
+    .i_apb_pwrite    (i_apb_pwrite),
+    .i_apb_paddr     (i_apb_paddr),
+    .i_apb_pwdata    (i_apb_pwdata),
+    .i_apb_pstrb     (i_apb_pstrb),
+    .o_apb_prdata    (o_apb_prdata),
+    .o_apb_pready    (o_apb_pready),
+    .o_apb_pslverr   (o_apb_pslverr),
+    .i_tile_err_valid(tile_err_valid),
+    .i_tile_err      (tile_err),
+    .i_bank_err_valid(bank_err_valid),
+    .i_bank_err      (bank_err),
+    .i_sys_err_valid (1'b0),
+    .i_sys_err       ('0),
+    .o_irq           (o_irq),
+    .o_window_base   (window_base),
+    .o_window_limit  (window_limit),
+    .o_window_enable (window_enable),
+    .o_window_hold   (window_hold),
+    .i_window_idle   (1'b1),
+    .i_generation    ('0),
+    .i_sweep_active  ('0),
+    .i_advance_wait  (1'b0),
+    .i_cu_rsp_valid  (o_cu_rsp_valid),
+    .i_dram_r_beat   (dram_r_beat),
+    .i_dram_w_beat   (dram_w_beat),
+    .i_atomic_done   ('0),
+    .i_release_valid ('0),
+    .i_release_wait  ('0)
+  );
 
 endmodule

@@ -48,7 +48,11 @@ def run_one(row, work: Path, timeout: int):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
-        return row, "line gone", ""
+        # The line may have moved; take it only if its text is still unique
+        same = [number for number, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+        if len(same) != 1:
+            return row, "line gone", ""
+        index = same[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
 

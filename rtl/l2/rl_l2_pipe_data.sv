@@ -199,7 +199,7 @@ module rl_l2_pipe_data
       rsp_nxt.id   = i_p4.desc.hdr.id;
       rsp_nxt.op   = i_p4.desc.hdr.op;
       rsp_nxt.dst  = i_p4.desc.src;
-      rsp_nxt.half = first_half;
+      rsp_nxt.half = (i_p4.desc.hdr.op == OP_STORE) ? 1'b0 : first_half;
       rsp_nxt.err  = (i_p4.act == ACT_RSP_ERR);
       rsp_nxt.last = (i_p4.beats == 2'd1);
       if (i_p4.act == ACT_LOAD_HIT) begin

@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Build the Rillet-L2 testbench with Verilator once and run the top-level tests."""
+
+import argparse
+import json
+import os
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+import cocotb_tools.runner
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+TOPLEVEL = "rl_tb_top"
+TEST_MODULE = "test_top"
+TEST_TIMEOUT_S = 900
+
+BUILD_ARGS = [
+    "--assert",
+    "-Wno-fatal",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    # Small C++ files so the compile spreads over all cores
+    "--output-split", "3000",
+    "--output-split-cfuncs", "3000",
+]
+PLUSARGS = ["+verilator+rand+reset+2"]
+
+# Tests that measure a target figure
+TARGET_TESTS = ("test_target_hit_bandwidth", "test_dr11_streaming_misses")
+
+# Long tests start first so the parallel run ends sooner
+LONG_FIRST = ("test_target_", "test_dr11_", "test_random_", "test_dr01_", "test_dr08_")
+
+
+def read_file_list(path):
+    files = []
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].split("//", 1)[0].strip()
+        if line:
+            files.append(ROOT / line)
+    return files
+
+
+def sources():
+    rtl = read_file_list(ROOT / "rtl" / "rl.f")
+    tb = read_file_list(ROOT / "dv" / "rtl_tb.f")
+    return rtl + tb
+
+
+def all_tests():
+    text = (HERE / f"{TEST_MODULE}.py").read_text()
+    names = re.findall(r"^@cocotb\.test\(.*\)\s*\nasync def (test_\w+)\(", text, re.MULTILINE)
+    return sorted(names, key=lambda name: (not name.startswith(LONG_FIRST), name))
+
+
+def build(build_dir, jobs):
+    # The runner caps the C++ compile at four jobs unless told otherwise
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs
+    runner = get_runner("verilator")
+    vlt = ROOT / "lint" / "verilator.vlt"
+    extra = [str(vlt)] if vlt.exists() else []
+    log = build_dir / "build.log"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    try:
+        runner.build(
+            sources=[str(path) for path in sources()],
+            hdl_toplevel=TOPLEVEL,
+            build_args=BUILD_ARGS + extra,
+            build_dir=build_dir / "verilator",
+            timescale=("1ns", "1ps"),
+            log_file=log,
+        )
+    except (RuntimeError, SystemExit, subprocess.CalledProcessError, OSError, ValueError) as error:
+        print(f"build failed: {error}")
+        if log.exists():
+            print("\n".join(log.read_text().splitlines()[-40:]))
+        return False
+    return True
+
+
+def run_one(build_dir, name):
+    """Run one test in its own simulator process; returns (passed, figures, seconds, reason)."""
+    test_dir = build_dir / "tests" / name
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = test_dir / "results.xml"
+    figures = test_dir / "figures.json"
+    for stale in (results, figures):
+        stale.unlink(missing_ok=True)
+    start = time.time()
+    command = [sys.executable, str(Path(__file__).resolve()), "--build", str(build_dir), "--worker", name]
+    try:
+        with open(test_dir / "sim.log", "w") as log:
+            subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=TEST_TIMEOUT_S, check=False)
+    except subprocess.TimeoutExpired:
+        return False, {}, time.time() - start, "timed out"
+    try:
+        count, failed = get_results(results)
+    except RuntimeError:
+        return False, {}, time.time() - start, "no results"
+    found = json.loads(figures.read_text()) if figures.exists() else {}
+    if count == 0:
+        return False, found, time.time() - start, "did not run"
+    return failed == 0, found, time.time() - start, ""
+
+
+def worker(build_dir, name):
+    runner = get_runner("verilator")
+    test_dir = build_dir / "tests" / name
+    runner.test(
+        test_module=TEST_MODULE,
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        testcase=name,
+        build_dir=build_dir / "verilator",
+        test_dir=test_dir,
+        results_xml=str(test_dir / "results.xml"),
+        plusargs=PLUSARGS,
+        seed=1,
+        extra_env={"RL_FIGURES": str(test_dir / "figures.json")},
+    )
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("tests", nargs="*", help="test names (default: all)")
+    parser.add_argument("--build", default=str(ROOT / "build" / "sim"), help="build folder")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="tests run in parallel")
+    parser.add_argument("--worker", help=argparse.SUPPRESS)
+    args = parser.parse_args()
+    build_dir = Path(args.build).resolve()
+
+    if args.worker:
+        worker(build_dir, args.worker)
+        return 0
+
+    known = all_tests()
+    names = args.tests or known
+    unknown = [name for name in names if name not in known]
+    if unknown:
+        print(f"unknown tests: {' '.join(unknown)}")
+        print("0 passed, 0 failed")
+        return 1
+    if not build(build_dir, max(1, args.jobs)):
+        print("0 passed, 0 failed")
+        return 1
+
+    passed = []
+    failed = []
+    figures = {}
+    unmeasured = []
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {name: pool.submit(run_one, build_dir, name) for name in names}
+        for name in names:
+            ok, found, seconds, reason = futures[name].result()
+            figures.update(found)
+            if name in TARGET_TESTS and not found:
+                unmeasured.append(name)
+            status = "PASS" if ok else "FAIL"
+            note = f" ({reason})" if reason else ""
+            print(f"{status} {name} {seconds:.0f} s{note}", flush=True)
+            (passed if ok else failed).append(name)
+
+    if figures or unmeasured:
+        print()
+        print("Target figures")
+        for label, figure in figures.items():
+            verdict = "PASS" if figure["value"] >= figure["required"] else "MISS"
+            print(f"  {label}: {figure['value']:.1f} {figure['unit']} "
+                  f"(requirement at least {figure['required']} {figure['unit']}) {verdict}")
+        for name in unmeasured:
+            print(f"  {name}: not measured")
+    if failed:
+        print()
+        print("Failed: " + " ".join(failed))
+        print(f"Logs are in {build_dir / 'tests'}")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 0 if passed and not failed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,39 @@
+# Rillet-L2 on ASAP7 for OpenROAD-flow-scripts
+
+ifeq ($(RL_ROOT),)
+  $(error RL_ROOT must name the repository root)
+endif
+
+# Design
+export PLATFORM        = asap7
+export DESIGN_NAME    ?= rl_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+RL_FILE_LIST ?= $(RL_ROOT)/rtl/rl.f
+RL_SOURCES    = $(shell grep -v '^[[:space:]]*\(#\|$$\)' $(RL_FILE_LIST))
+
+export VERILOG_FILES   = $(addprefix $(RL_ROOT)/,$(RL_SOURCES))
+export VERILOG_DEFINES = -D SYNTHESIS
+export SDC_FILE        = $(RL_ROOT)/syn/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE     =
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros
+RL_MACROS = fakeram7_256x256 fakeram_256x128 fakeregfile_64x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(RL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# Layout
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*

@@ -1,0 +1,36 @@
+# Rillet-L2 timing constraints (ASAP7 units are picoseconds)
+
+# Clock
+set clk_period 3125
+create_clock -name i_clk -period $clk_period [get_ports i_clk]
+
+# Port budgets
+# Every neighbor (compute unit, AXI fabric, APB bridge) launches and captures
+# at a flop on the same clock, so it keeps 30 % of the cycle on its side of a
+# port and 40 % is left for a path straight through the block.
+set io_max [expr {0.30 * $clk_period}]
+
+# The earliest change at an input is a neighbor's clock-to-Q plus a short
+# wire. An output must hold past the edge by the neighbor's hold time plus
+# the clock skew between blocks, hence the negative value.
+set in_min  [expr {0.05 * $clk_period}]
+set out_min [expr {-0.02 * $clk_period}]
+
+set reset_port  [get_ports -quiet i_rst_n]
+set data_inputs [all_inputs -no_clocks]
+if {[llength $reset_port] > 0} {
+  set data_inputs [delete_from_list $data_inputs $reset_port]
+}
+
+set_input_delay -max $io_max -clock i_clk $data_inputs
+set_input_delay -min $in_min -clock i_clk $data_inputs
+set_output_delay -max $io_max -clock i_clk [all_outputs]
+set_output_delay -min $out_min -clock i_clk [all_outputs]
+
+# Reset
+# The reset net reaches every control register and gets its buffer tree only
+# during placement, so its delay before placement means nothing. We leave it
+# untimed here, and it has to be timed again once it is buffered.
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port
+}
