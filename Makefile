@@ -46,7 +46,7 @@ elab:
 test: test-unit
 	$(PYTHON) dv/cocotb/run_tests.py --build $(BUILD)/sim --jobs $(JOBS)
 
-UNITS := common xbar l1 l2 l2_mshr atom
+UNITS := common xbar l1 l2 l2_mshr atom csr
 
 test-unit:
 	$(PYTHON) -m pytest -q dv/cocotb/test_model_unit.py

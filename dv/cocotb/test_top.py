@@ -593,7 +593,8 @@ async def test_apb_host_idle(dut):
     env = await setup(dut, 24, latency=0)
     rng = env.rng
 
-    # Every APB access ends in its first access cycle with PSLVERR and zero PRDATA
+    # Every APB access here ends in its first access cycle; PSLVERR only where the
+    # register map refuses it, and then with zero PRDATA
     access_cycles = []
 
     async def watch_apb():
@@ -604,8 +605,8 @@ async def test_apb_host_idle(dut):
                 waited += 1
                 if int(dut.apb_pready.value):
                     access_cycles.append(waited)
-                    assert int(dut.apb_pslverr.value), "APB access completed without PSLVERR"
-                    assert int(dut.apb_prdata.value) == 0, "APB PRDATA is not zero"
+                    if int(dut.apb_pslverr.value):
+                        assert int(dut.apb_prdata.value) == 0, "APB PRDATA is not zero with PSLVERR"
                     waited = 0
 
     async def watch_host():
@@ -622,7 +623,19 @@ async def test_apb_host_idle(dut):
     for _ in range(50):
         env.submit(rng.randrange(N_CU), random_store(rng, rng.randrange(N_WARP), rng.choice(lines)))
         env.submit(rng.randrange(N_CU), load(rng.randrange(N_WARP), rng.choice(lines)))
-    for address in (0x000, 0x004, 0x010, 0x100, 0xFFC):
+    # ID is read-only, the window base is writable while the window is disabled,
+    # the cycle counter is read-only, and 0x004 and 0xFFC hold no register
+    await env.apb.write(0x000, rng.getrandbits(32), error_expected=True)
+    value = await env.apb.read(0x000, error_expected=False)
+    assert int.from_bytes(value, "little") == 0x524C0100, f"ID reads {value}"
+    base = rng.getrandbits(32)
+    await env.apb.write(0x010, base, error_expected=False)
+    value = await env.apb.read(0x010, error_expected=False)
+    assert int.from_bytes(value, "little") == base & ~0x7F, f"WIN_BASE_LO reads {value}"
+    await env.apb.write(0x100, rng.getrandbits(32), error_expected=True)
+    value = await env.apb.read(0x100, error_expected=False)
+    assert int.from_bytes(value, "little") != 0, "cycle counter reads zero"
+    for address in (0x004, 0xFFC):
         await env.apb.write(address, rng.getrandbits(32), error_expected=True)
         value = await env.apb.read(address, error_expected=True)
         assert int.from_bytes(value, "little") == 0, f"APB read of {address:#x} returned {value}"
