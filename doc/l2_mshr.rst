@@ -17,7 +17,14 @@ An MSHR is allocated with the line address, the way the pipeline reserved,
 the sectors to fetch and the window bit and generation, which are only carried
 through to the fill. It stays valid until the pipeline signals
 ``i_fill_done_valid`` for it, so lookups keep finding it (and its reserved
-way stays held) while the fill is installed.
+way stays held) while the fill is installed. The pipeline signals it when the
+first request to the line replays after the fill, not when the fill is
+written.
+
+An allocation with no sectors and ``wb`` set takes no MSHR and issues no
+read. It only reserves ``o_wb_free_idx`` and may come while ``o_mshr_free``
+is low. The pipeline uses it for a store that takes a dirty victim and
+writes its bytes into the way at once.
 
 .. list-table:: Per-MSHR state
    :header-rows: 1
@@ -150,10 +157,10 @@ channel moves one beat a cycle when nothing stalls.
 Timing and throughput
 ---------------------
 
-With a 200-cycle memory, a full-line miss holds its MSHR for about 216 cycles
+With a 200-cycle memory, a full-line miss holds its MSHR for about 220 cycles
 from allocation to fill done, counting two register stages on AR, one on R,
-four beats, the three-cycle read-out and four cycles in the pipeline before
-fill done. The streaming target of 85% data-busy on both ports needs 23 lines
+four beats, the three-cycle read-out, four cycles in the pipeline up to the
+accept at P4 and at least four more until a waiting load releases the MSHR. The streaming target of 85% data-busy on both ports needs 23 lines
 in flight per bank at that holding time.
 
 .. list-table:: Measured port data-busy, 200-cycle memory, fill done 4 cycles after hand-over
@@ -167,7 +174,8 @@ in flight per bank at that holding time.
      - 0.851
 
 Note that the 23-line figure has almost no margin, so a longer pipeline
-between fill hand-over and fill done will push it below 85%.
+between fill hand-over and fill done will push it below 85%. The figure with
+the bank pipeline in the loop is given in the bank pipeline note.
 
 Verification
 ------------
@@ -196,6 +204,9 @@ event. Run it with ``python3 dv/unit/l2_mshr/run.py --build <folder>``.
      - Read and write errors, error bits, events and lost write data
    * - ``test_wb_hazard``
      - A miss to a line still in the write-back buffer replays until B
+   * - ``test_wb_only``
+     - Allocations with no sectors while every MSHR waits on a held AR
+       channel, then mixed with misses, merges and victims
    * - ``test_stream``
      - Port data-busy with 32 and with 23 lines in flight per bank, both at
        least 85%

@@ -24,14 +24,14 @@ P0     Pick a fill, else a replay, else a crossbar request. Reserve its
 P1     Compare the 16 tags. Compare the line and set with every older
        pass and with the replay queue. Read the LRU bits.
 P2     Apply state written by older passes, check hazards and the MSHR
-       file, choose a victim and decide. Allocations and merges go to the
-       MSHR file at the end of this cycle.
+       file, choose a victim and decide. Allocations, merges and MSHR
+       releases go to the MSHR file at the end of this cycle.
 P3     Read the data columns and the byte-valid row. Update LRU. Report
        the outcome to the replay queue and return unused credits.
 P4     Write tag state. Merge store or fill data, send a dirty victim to
        the write-back buffer, send the first response beat, accept a fill.
 P5     Write merged data and byte-valid bits. Send the second beat of a
-       two-half load. Free the MSHR of a fill.
+       two-half load. Wake the requests waiting on a fill.
 =====  =================================================================
 
 We write tag state at P4 rather than P3, because a partial store only learns
@@ -67,9 +67,9 @@ two behind it would land on one macro in the same cycle. P0 therefore refuses
 a candidate whose P3 reads overlap the P5 writes reserved by the pass now in
 P2. The reservation is made at issue from the request type (a store writes its
 sectors and the byte-valid row, a fill writes its sectors), so it does not
-depend on P2's decision. An allocation that evicts a dirty victim reads every
-column at P3, which P0 could not know, so P2 replays it when the pass two
-ahead writes anything.
+depend on P2's decision. A pass that evicts a dirty victim (a load miss or a
+store) reads every column at P3, which P0 could not know, so P2 replays it
+when the pass two ahead writes anything.
 
 Responses leave from one register, the first beat loaded at P4 and the second
 at P5. A pass issued one cycle after a two-beat load would collide with that
@@ -110,31 +110,43 @@ P2 takes the first case that applies.
 #. A line in the write-back buffer waits for its write response.
 #. A pending MSHR for the line: a load whose missing sectors it does not cover
    merges them while the MSHR still accepts merges. Either way the request
-   waits for that MSHR.
+   waits for that MSHR. An MSHR whose fill has been installed is no longer
+   pending. The first request that gets here releases it and goes on.
 #. A present line: a load with every sector full hits, and a store writes.
 #. A load that misses sectors of a present line allocates an MSHR on the same
    way for the span of its missing sectors.
-#. Otherwise we need a victim. A store takes a clean or invalid victim and
-   writes without a fetch. A load, or a store that can only get a dirty
-   victim, allocates an MSHR for the span of its sectors, and a dirty victim
-   also takes a write-back entry.
+#. Otherwise we need a victim. A store takes it and writes at once, without a
+   fetch. If the victim is dirty, the store also reserves a write-back entry
+   (an allocation with no sectors), which needs no free MSHR. A load
+   allocates an MSHR for the span of its sectors, and a dirty victim also
+   takes a write-back entry.
 
-A request that waits goes back to the replay queue (steps 3 to 5, 7 and 8)
-and hits when it replays after its fill.
+A request that waits goes back to the replay queue (steps 3 to 5, 7 and 8).
+A load hits when it replays after its fill, and a store never starts a fetch.
 
 Victims
 -------
 
 The victim is the lowest invalid way, else the tree pseudo-LRU way, chosen
 only among ways that neither an MSHR holds (``o_lookup_held_ways``) nor an
-older pass in P3 to P5 uses. A store prefers clean ways. If no way is left the
-miss replays, at once when a pass ahead was using a way, else after the next
-MSHR or write-back release.
+older pass in P3 to P5 uses. A store prefers clean ways, to avoid a
+write-back. If no way is left the miss replays, at once when a pass ahead was
+using a way, else after the next MSHR or write-back release.
 
-The allocating pass reads the victim line and its byte-valid row at P3 and
+The evicting pass reads the victim line and its byte-valid row at P3 and
 hands them to the MSHR file at P4. Strobes are all ones for full dirty
 sectors, the byte-valid bits for partial dirty sectors, and zero for clean
-sectors.
+sectors. A store that evicts uses the same P3 read as its merge base. The new
+line has no valid bytes, so the merge keeps only the store bytes, and P5
+writes the store's sectors and the byte-valid row over the old line. For
+example, a store to sector 2 of line B that evicts dirty line A sends all of A
+to the write-back buffer at P4, and the way then holds B with sector 2 valid
+and dirty and the other sectors invalid.
+
+The write-back entry becomes visible to the lookup in the cycle the evicting
+pass reaches P5. Until then P2 compares every request with the victim line of
+the passes in P3 to P5, so the two checks overlap by one cycle and no request
+can fetch the victim line before its write response.
 
 Where requests meet
 -------------------
@@ -153,19 +165,21 @@ Store behind a load of its line in P3 to P5    Replays, and is queued behind the
                                                load waits.
 New request with an entry for its line in      Replays and joins the end of that line's chain.
 the replay queue
-Request to a line that an older pass is        Replays. The victim line is compared with
-evicting in P3 to P5                           every request at P2.
+Request to a line that an older load or        Replays. The victim line is compared with
+store is evicting in P3 to P5                  every request at P2.
 Request to a line in the write-back buffer     Waits for that entry's write response.
 Request to a line with a pending MSHR          Load merges missing sectors if allowed, then
                                                every request waits for the fill.
 Miss whose only free way is used by an older   Replays, ready at once.
 pass
-Miss with every MSHR busy, or a dirty victim   Waits for the next fill or write-back release.
-and every write-back entry busy
+Load miss with every MSHR busy, or a dirty     Waits for the next MSHR or write-back release.
+victim and every write-back entry busy         A store over a dirty victim needs only the
+                                               write-back entry.
 Allocation with a dirty victim when the pass   Replays, ready at once.
 two ahead writes the arrays
-Fill whose line has waiting requests           Proceeds. Its MSHR is freed at P5 and the
-                                               waiting entries become ready.
+Fill whose line has waiting requests           Proceeds. The waiting entries become ready
+                                               at P5, and the MSHR keeps the way until the
+                                               first of them is past the hazard checks.
 Two fills                                      One in P1 to P4 at a time, since the fill stays
                                                on ``o_fill`` until P4.
 Store, fill and P3 read on one macro           Prevented at P0 by the slot reservation.
@@ -185,10 +199,10 @@ never overtake it.
 
 An entry becomes ready when its cause clears:
 
-* a fill done at P5 for its MSHR (a load whose sectors had a read error is
-  marked to answer with an error instead),
+* the fill of its MSHR installed at P5 (a load whose sectors had a read
+  error is marked to answer with an error instead),
 * a write response for its write-back entry,
-* any fill done or write-back release for a resource wait.
+* any MSHR release or write-back release for a resource wait.
 
 A cause decided at P2 is recorded at P3, so a release in either of those two
 cycles would be missed. The queue compares every new cause with the releases
@@ -224,23 +238,37 @@ with an error installs nothing. Every queued load waiting on that MSHR whose
 sectors include it answers once with ``err`` and no data, and is not
 refetched.
 
+The MSHR is not freed when the fill is installed. It stays valid, and keeps
+its way in ``o_lookup_held_ways``, until the first request to the line gets
+past the hazard checks at P2. That pass sends ``i_fill_done`` for the MSHR
+(``installed_r`` marks the MSHRs that are waiting for it) and then hits,
+allocates again for sectors the fill did not bring, or answers with an
+error. We hold the way because requests waiting for a free way wake up at
+the same time as the fill's own loads. If the MSHR were freed at P5, one of
+them could take the way before the loads had replayed, and with more misses
+than ways in a set every line could be evicted and fetched again for ever.
+Holding it costs about three cycles of MSHR time per miss.
+
 Known limits
 ------------
 
-A store that can only find a dirty victim fetches its sectors before writing,
-because ``i_alloc`` cannot reserve a write-back entry without an MSHR fetch.
 Entries of one line are released one at a time, so several loads waiting on
-one fill finish about four cycles apart. Atomics get one error beat until
+one fill finish about four cycles apart. Only the first of them is sure to
+find the line, and a later one can miss again if the line was evicted in
+between. Atomics get one error beat until
 ``rl_l2_atom`` is built.
 
 Unit tests
 ----------
 
-``dv/unit/l2/run.py`` builds the bank with Verilator and runs the cocotb
-tests in ``test_l2_bank.py``. An AxiRam serves DRAM with a fixed per-burst
-latency, and read errors are injected by sector. The model is a byte image of
-memory updated in the order the bank accepts requests, which is exact because
-the bank keeps that order per line.
+``dv/unit/l2/run.py --build <folder>`` builds banks 0 and 1 with the DRAM port multiplexer
+under Verilator and runs the cocotb tests in ``test_l2_bank.py``. Most tests
+use bank 0 only. An AxiRam serves the port behind a pipelined latency stage
+on the read address channel, and can add a fixed latency per burst on top.
+Read errors are injected by sector, and ``--seed`` sets the Python random
+seed (1 by default). The model is a byte image of memory
+updated in the order the bank accepts requests, which is exact because the
+bank keeps that order per line.
 
 ============================  =============================================
 Test                          Covers
@@ -253,6 +281,8 @@ test_dirty_eviction           Strobed write-back of dirty partial lines,
                               then re-read
 test_victim_in_use            Store hit on the only free way followed by a
                               miss to its set
+test_set_thrash               17 to 32 misses to one set waiting together,
+                              no line fetched twice, then mixed traffic
 test_read_errors              Error beats, err responses, error event
 test_atomic_error             Atomics answered with one error beat
 test_replay_pressure          600 mixed requests at 60-cycle latency, the
@@ -261,4 +291,27 @@ test_random_mix               3,000 loads, stores and atomics on 40 lines in
                               two sets
 test_hit_bandwidth            Four-sector hits at 2 cycles each, one-sector
                               hits at 1 cycle each (10% margin)
+test_store_dirty_victim       Sixteen dirty partial lines in a set, then
+                              nine stores to new lines: no read burst,
+                              victims written back with their strobes,
+                              every line read back
+test_store_evict_mix          2,000 partial stores and loads on 24 lines of
+                              one set
+test_stream                   Banks 0 and 1 streaming four-sector loads
+                              over 256 KiB with a 200-cycle memory, R data
+                              busy at least 85%
 ============================  =============================================
+
+The streaming test runs twice, first with as many loads as the banks accept,
+then with the requester holding 25 loads a bank. Two of those loads are in
+the pipeline at any time (one before its allocation, one between releasing
+its MSHR and its response), so the MSHR file holds about 23 lines. Lines in flight
+are the average number of valid MSHRs a bank, and both figures are taken
+from the first R beat to the last.
+
+==================  ========================  ===========
+Requester           Lines in flight per bank  R data busy
+==================  ========================  ===========
+Unlimited           30.8                      1.000
+25 loads per bank   23.0                      0.865
+==================  ========================  ===========

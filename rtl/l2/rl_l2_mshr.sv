@@ -2,7 +2,9 @@
 // buffer. Each MSHR queues one INCR burst for its span of missing sectors,
 // and a merge either widens that burst or queues a second one on the same ID.
 // R beats land in fill storage by MSHR and sector, and a finished line is read
-// out in two halves and offered to the pipeline as one fill.
+// out in two halves and offered to the pipeline as one fill. An allocation
+// with no sectors only reserves a write-back entry, for a store that takes a
+// dirty victim without fetching.
 module rl_l2_mshr
   import rl_pkg::*;
 #(
@@ -136,6 +138,7 @@ module rl_l2_mshr
   logic        [  L2_MSHRS-1:0] valid;
   logic        [  L2_MSHRS-1:0] lookup_match;
   logic        [  L2_MSHRS-1:0] set_match;
+  logic                         mshr_alloc;
   logic        [  L2_MSHRS-1:0] alloc_hit;
 
   logic        [  L2_MSHRS-1:0] ar_req;
@@ -384,6 +387,8 @@ module rl_l2_mshr
   assign o_fill       = out_r;
 
   // MSHR state
+  assign mshr_alloc   = i_alloc_valid && (i_alloc.sectors != '0);
+
   always_comb begin
     for (int unsigned entry = 0; entry < L2_MSHRS; entry++) begin
       logic                merge_hit;
@@ -393,7 +398,7 @@ module rl_l2_mshr
       logic [BURSTS_W-1:0] still_open;
       logic [N_SECTOR-1:0] new_sectors;
 
-      alloc_hit[entry] = i_alloc_valid && (o_mshr_free_idx == L2_MSHR_W'(entry));
+      alloc_hit[entry] = mshr_alloc && (o_mshr_free_idx == L2_MSHR_W'(entry));
       merge_hit        = i_merge_valid && (i_merge_idx == L2_MSHR_W'(entry));
       ar_take          = ar_load && ar_grant[entry];
       r_hit            = r_fire && (r_idx == L2_MSHR_W'(entry));
@@ -560,7 +565,8 @@ module rl_l2_mshr
 
   always_comb begin
     for (int unsigned entry = 0; entry < L2_MSHRS; entry++) begin
-      alloc_dup[entry]    = valid[entry] && (line_r[entry].laddr == i_alloc.laddr);
+      alloc_dup[entry]    = valid[entry] && (line_r[entry].laddr == i_alloc.laddr)
+                            && !(i_fill_done_valid && (i_fill_done_idx == L2_MSHR_W'(entry)));
       busy_entries[entry] = state_r[entry].busy && !state_r[entry].handed;
     end
   end
@@ -591,17 +597,17 @@ module rl_l2_mshr
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid |-> o_mshr_free && (!i_alloc.wb || o_wb_free))
+    i_alloc_valid |-> (!mshr_alloc || o_mshr_free) && (!i_alloc.wb || o_wb_free))
   else $error("rl_l2_mshr: allocation without a free entry");
 
   a_alloc_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> (alloc_dup == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mshr_alloc |-> (alloc_dup == '0))
   else $error("rl_l2_mshr: line allocated twice");
 
-  a_alloc_sectors :
+  a_alloc_something :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid |-> (i_alloc.sectors != '0))
-  else $error("rl_l2_mshr: allocation with no sector to fetch");
+    i_alloc_valid |-> (i_alloc.sectors != '0) || i_alloc.wb)
+  else $error("rl_l2_mshr: allocation with no sector to fetch and no victim");
 
   a_merge_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -610,7 +616,7 @@ module rl_l2_mshr
 
   a_merge_alloc_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_merge_valid && i_alloc_valid && (i_merge_idx == o_mshr_free_idx)))
+    !(i_merge_valid && mshr_alloc && (i_merge_idx == o_mshr_free_idx)))
   else $error("rl_l2_mshr: merge and allocation of one entry");
 
   a_fill_done_handed :

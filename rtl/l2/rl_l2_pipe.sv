@@ -117,6 +117,8 @@ module rl_l2_pipe
   l2_way_t                       p2_ways        [L2_WAYS];
   logic       [     L2_WAYS-1:0] p2_tag_match;
   logic       [      PLRU_W-1:0] p2_lru;
+  logic                          mshr_installed;
+  logic                          mshr_release;
   l2_pass_t                      decide;
 
   // P3 to P6
@@ -135,6 +137,10 @@ module rl_l2_pipe
 
   // LRU
   logic       [      PLRU_W-1:0] lru_r          [L2_SETS];
+
+  // MSHRs whose fill is installed but which still hold their way
+  logic       [    L2_MSHRS-1:0] installed_r;
+  logic                          fill_installed;
 
   // Initialization walk
   always_ff @(posedge i_clk) begin
@@ -197,9 +203,10 @@ module rl_l2_pipe
       .i_upd_wait        (p3_r.wait_kind),
       .i_upd_wait_idx    (p3_r.wait_idx),
       .i_upd_desc        (p3_r.desc),
-      .i_fill_done_valid (o_fill_done_valid),
-      .i_fill_done_idx   (o_fill_done_idx),
-      .i_fill_done_err   (p5_r.fill_err),
+      .i_install_valid   (fill_installed),
+      .i_install_idx     (p5_r.mshr),
+      .i_install_err     (p5_r.fill_err),
+      .i_release_valid   (o_fill_done_valid),
       .i_wb_release_valid(i_wb_release_valid),
       .i_wb_release_idx  (i_wb_release_idx),
       .o_free_count      (rq_free)
@@ -400,13 +407,13 @@ module rl_l2_pipe
     logic     [N_SECTOR-1:0] missing;
     logic     [N_SECTOR-1:0] merge_sectors;
     logic                    conflict;
+    logic                    line_wait;
     logic     [ L2_WAYS-1:0] in_use;
     logic     [ L2_WAYS-1:0] cand;
     logic     [ L2_WAYS-1:0] clean_cand;
     logic     [ L2_WAYS-1:0] pick_from;
     logic     [L2_WAY_W-1:0] victim;
-    logic     [L2_TAG_W-1:0] victim_tag;
-    logic     [N_SECTOR-1:0] victim_valid;
+    logic     [ LADDR_W-1:0] victim_laddr;
     logic     [N_SECTOR-1:0] victim_full;
     logic     [N_SECTOR-1:0] victim_dirty_sectors;
     logic                    victim_dirty;
@@ -451,9 +458,10 @@ module rl_l2_pipe
         in_use[older[stage].way] = 1'b1;
       end
     end
+    line_wait  = conflict || (!p2_r.queued && p2_cam_hit_r) || i_lookup_wb_hit;
 
     // Victim: an invalid way, else pseudo-LRU among free ways. Stores avoid
-    // dirty ways while they can, because a dirty victim costs them a fetch.
+    // dirty ways while they can, because a dirty victim costs a write-back.
     cand       = ~(in_use | i_lookup_held_ways);
     clean_cand = cand & ~any_dirty;
     pick_from  = (is_store && (clean_cand != '0)) ? clean_cand : cand;
@@ -462,8 +470,7 @@ module rl_l2_pipe
     end else begin
       victim = plru_pick(p2_lru, pick_from);
     end
-    victim_tag           = p2_ways[victim].tag;
-    victim_valid         = p2_ways[victim].valid;
+    victim_laddr         = laddr_of(BANK_W'(BANK), l2_set_of(laddr), p2_ways[victim].tag);
     victim_full          = p2_ways[victim].full;
     victim_dirty_sectors = p2_ways[victim].dirty;
     victim_dirty         = victim_dirty_sectors != '0;
@@ -501,7 +508,6 @@ module rl_l2_pipe
       decide.wr_cols        = ok;
       decide.base_valid     = p2_ways[p2_r.fill_way].valid;
       decide.base_full      = p2_ways[p2_r.fill_way].full;
-      decide.base_dirty     = p2_ways[p2_r.fill_way].dirty;
       decide.tw_valid       = 1'b1;
       decide.tw_state       = p2_ways[p2_r.fill_way];
       decide.tw_state.tag   = l2_tag_of(laddr);
@@ -519,7 +525,7 @@ module rl_l2_pipe
       decide.act       = ACT_REPLAY;
       decide.wait_kind = WAIT_WB;
       decide.wait_idx  = WAIT_IDX_W'(i_lookup_wb_idx);
-    end else if (i_lookup_mshr_hit) begin
+    end else if (i_lookup_mshr_hit && !mshr_installed) begin
       decide.wait_kind = WAIT_MSHR;
       decide.wait_idx  = WAIT_IDX_W'(i_lookup_mshr_idx);
       if (is_load && i_lookup_mshr_merge_ok && (merge_sectors != '0)) begin
@@ -542,7 +548,6 @@ module rl_l2_pipe
         decide.wr_bv          = 1'b1;
         decide.base_valid     = hit_state.valid;
         decide.base_full      = hit_state.full;
-        decide.base_dirty     = hit_state.dirty;
         decide.tw_valid       = 1'b1;
         decide.tw_state       = hit_state;
         decide.tw_state.valid = hit_state.valid | sectors;
@@ -582,14 +587,38 @@ module rl_l2_pipe
       decide.tw_state       = new_line;
       decide.tw_state.valid = sectors;
       decide.tw_state.dirty = sectors;
-    end else if (!i_mshr_free || (victim_dirty && !i_wb_free)) begin
+    end else if ((!is_store && !i_mshr_free) || (victim_dirty && !i_wb_free)) begin
       decide.act       = ACT_REPLAY;
       decide.wait_kind = WAIT_RESOURCE;
     end else if (victim_dirty && victim_read_clash) begin
       decide.act       = ACT_REPLAY;
       decide.wait_kind = WAIT_NONE;
+    end else if (is_store) begin
+      // Store over a dirty victim: only a write-back entry is reserved, and
+      // the victim leaves at P4 while the store bytes land in its way at P5
+      decide.act            = ACT_STORE;
+      decide.way            = victim;
+      decide.access         = 1'b1;
+      decide.lru_touch      = 1'b1;
+      decide.beats          = 2'd1;
+      decide.rd_cols        = '1;
+      decide.rd_bv          = 1'b1;
+      decide.wr_cols        = p2_r.resv.wr_cols;
+      decide.wr_bv          = 1'b1;
+      decide.tw_valid       = 1'b1;
+      decide.tw_state       = new_line;
+      decide.tw_state.valid = sectors;
+      decide.tw_state.dirty = sectors;
+      decide.evict          = 1'b1;
+      decide.victim_laddr   = victim_laddr;
+      decide.victim_full    = victim_full;
+      decide.victim_dirty   = victim_dirty_sectors;
+      decide.wb_idx         = i_wb_free_idx;
+      o_alloc_valid         = 1'b1;
+      o_alloc.way           = victim;
+      o_alloc.wb            = 1'b1;
     end else begin
-      // Miss with a new line; a store here fetches its sectors and replays
+      // Load miss on a new line
       decide.act          = ACT_MISS;
       decide.way          = victim;
       decide.access       = 1'b1;
@@ -599,11 +628,10 @@ module rl_l2_pipe
       decide.wait_kind    = WAIT_MSHR;
       decide.wait_idx     = WAIT_IDX_W'(i_mshr_free_idx);
       decide.evict        = victim_dirty;
-      decide.victim_laddr = laddr_of(BANK_W'(BANK), l2_set_of(laddr), victim_tag);
+      decide.victim_laddr = victim_laddr;
+      decide.victim_full  = victim_full;
+      decide.victim_dirty = victim_dirty_sectors;
       decide.wb_idx       = i_wb_free_idx;
-      decide.base_valid   = victim_valid;
-      decide.base_full    = victim_full;
-      decide.base_dirty   = victim_dirty_sectors;
       if (victim_dirty) begin
         decide.rd_cols = '1;
         decide.rd_bv   = 1'b1;
@@ -615,9 +643,14 @@ module rl_l2_pipe
     end
 
     decide.credit_ret = p2_r.resv.beats - decide.beats;
+
+    // The first request past the line hazards releases an installed MSHR
+    mshr_release = p2_r.valid && !p2_r.fill && mshr_installed
+                   && ((decide.act == ACT_RSP_ERR) || !line_wait);
   end
 
   assign o_lookup_laddr = p2_r.desc.hdr.laddr;
+  assign mshr_installed = i_lookup_mshr_hit && installed_r[i_lookup_mshr_idx];
 
   // P3 to P6
   always_ff @(posedge i_clk) begin
@@ -700,10 +733,27 @@ module rl_l2_pipe
       .o_rsp          (o_rsp)
   );
 
-  // Fill accepted at P4, its MSHR freed at P5
+  // Fill accepted at P4 and installed at P5. Its MSHR, and with it the way,
+  // stays held until the first request to the line is past P2. Freeing it at
+  // P5 let requests that wait for a way evict the line before its own loads
+  // replayed, and a set with more misses than ways could thrash for ever.
   assign o_fill_ready      = p4_r.valid && (p4_r.act == ACT_FILL);
-  assign o_fill_done_valid = p5_r.valid && (p5_r.act == ACT_FILL);
-  assign o_fill_done_idx   = p5_r.mshr;
+  assign fill_installed    = p5_r.valid && (p5_r.act == ACT_FILL);
+  assign o_fill_done_valid = mshr_release;
+  assign o_fill_done_idx   = i_lookup_mshr_idx;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      installed_r <= '0;
+    end else begin
+      if (fill_installed) begin
+        installed_r[p5_r.mshr] <= 1'b1;
+      end
+      if (mshr_release) begin
+        installed_r[i_lookup_mshr_idx] <= 1'b0;
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   logic [N_CU-1:0] credit_range_ok;
@@ -735,13 +785,34 @@ module rl_l2_pipe
 
   a_alloc_resources :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_alloc_valid |-> i_mshr_free && (!o_alloc.wb || i_wb_free))
+    o_alloc_valid |-> ((o_alloc.sectors == '0) || i_mshr_free) && (!o_alloc.wb || i_wb_free))
   else $error("rl_l2_pipe: allocation without a free MSHR or write-back entry");
+
+  a_store_never_fetches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_valid && (p2_r.desc.hdr.op == OP_STORE) |-> (o_alloc.sectors == '0) && o_alloc.wb)
+  else $error("rl_l2_pipe: store allocation with a fetch");
+
+  a_evict_reads_victim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide.valid && decide.evict |-> (decide.rd_cols == '1) && decide.rd_bv && o_alloc_valid
+                                     && o_alloc.wb && (decide.wb_idx == i_wb_free_idx))
+  else $error("rl_l2_pipe: eviction without its victim read or write-back entry");
 
   a_merge_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_merge_valid |-> i_lookup_mshr_hit && i_lookup_mshr_merge_ok)
   else $error("rl_l2_pipe: merge into an MSHR that cannot take it");
+
+  a_install_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_installed |-> !installed_r[p5_r.mshr])
+  else $error("rl_l2_pipe: fill installed twice for one MSHR");
+
+  a_release_after_install :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_done_valid |-> installed_r[o_fill_done_idx])
+  else $error("rl_l2_pipe: MSHR released before its fill was installed");
 
   a_fill_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_ready |-> i_fill_valid)

@@ -166,14 +166,14 @@ module rl_l2_pipe_data
 
   // Dirty victim to the write-back buffer
   always_comb begin
-    o_wb_data_valid = i_p4.valid && (i_p4.act == ACT_MISS) && i_p4.evict;
+    o_wb_data_valid = i_p4.valid && i_p4.evict;
     o_wb_data.idx   = i_p4.wb_idx;
     o_wb_data.laddr = i_p4.victim_laddr;
     o_wb_data.data  = line_old;
     for (int unsigned sector = 0; sector < N_SECTOR; sector++) begin
-      if (!i_p4.base_dirty[sector]) begin
+      if (!i_p4.victim_dirty[sector]) begin
         o_wb_data.strb[sector*SECTOR_BE_W+:SECTOR_BE_W] = '0;
-      end else if (i_p4.base_full[sector]) begin
+      end else if (i_p4.victim_full[sector]) begin
         o_wb_data.strb[sector*SECTOR_BE_W+:SECTOR_BE_W] = '1;
       end else begin
         o_wb_data.strb[sector*SECTOR_BE_W+:SECTOR_BE_W] = bv_rdata[sector*SECTOR_BE_W+:SECTOR_BE_W];
@@ -244,7 +244,7 @@ module rl_l2_pipe_data
 
   a_wb_strb_in_dirty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wb_data_valid |-> (i_p4.base_dirty != '0))
+    o_wb_data_valid |-> (i_p4.victim_dirty != '0))
   else $error("rl_l2_pipe_data: clean victim sent to the write-back buffer");
 `endif
 

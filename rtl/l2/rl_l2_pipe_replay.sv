@@ -33,9 +33,10 @@ module rl_l2_pipe_replay
     input  logic     [WAIT_IDX_W-1:0] i_upd_wait_idx,
     input  l2_desc_t                  i_upd_desc,
     // Wake-ups
-    input  logic                      i_fill_done_valid,
-    input  logic     [ L2_MSHR_W-1:0] i_fill_done_idx,
-    input  logic     [  N_SECTOR-1:0] i_fill_done_err,
+    input  logic                      i_install_valid,
+    input  logic     [ L2_MSHR_W-1:0] i_install_idx,
+    input  logic     [  N_SECTOR-1:0] i_install_err,
+    input  logic                      i_release_valid,
     input  logic                      i_wb_release_valid,
     input  logic     [   L2_WB_W-1:0] i_wb_release_idx,
     output logic     [  RQ_CNT_W-1:0] o_free_count
@@ -52,9 +53,9 @@ module rl_l2_pipe_replay
     logic                  tail;
   } entry_t;
 
-  entry_t                   entry_r           [DEPTH];
-  entry_t                   entry_nxt         [DEPTH];
-  l2_desc_t                 desc_r            [DEPTH];
+  entry_t                   entry_r              [DEPTH];
+  entry_t                   entry_nxt            [DEPTH];
+  l2_desc_t                 desc_r               [DEPTH];
 
   logic     [    DEPTH-1:0] eligible;
   logic     [    DEPTH-1:0] chain_hit;
@@ -67,9 +68,10 @@ module rl_l2_pipe_replay
   logic                     retire;
 
   // Wake-ups of the previous cycle, for passes decided before them
-  logic                     fill_prev_valid_r;
-  logic     [L2_MSHR_W-1:0] fill_prev_idx_r;
-  logic     [ N_SECTOR-1:0] fill_prev_err_r;
+  logic                     install_prev_valid_r;
+  logic     [L2_MSHR_W-1:0] install_prev_idx_r;
+  logic     [ N_SECTOR-1:0] install_prev_err_r;
+  logic                     release_prev_valid_r;
   logic                     wb_prev_valid_r;
   logic     [  L2_WB_W-1:0] wb_prev_idx_r;
 
@@ -109,13 +111,13 @@ module rl_l2_pipe_replay
     upd_err   = 1'b0;
     case (i_upd_wait)
       WAIT_MSHR: begin
-        if (i_fill_done_valid && (i_fill_done_idx == L2_MSHR_W'(i_upd_wait_idx))) begin
+        if (i_install_valid && (i_install_idx == L2_MSHR_W'(i_upd_wait_idx))) begin
           upd_woken = 1'b1;
-          upd_err   = (i_fill_done_err & i_upd_desc.hdr.sectors) != '0;
+          upd_err   = (i_install_err & i_upd_desc.hdr.sectors) != '0;
         end
-        if (fill_prev_valid_r && (fill_prev_idx_r == L2_MSHR_W'(i_upd_wait_idx))) begin
+        if (install_prev_valid_r && (install_prev_idx_r == L2_MSHR_W'(i_upd_wait_idx))) begin
           upd_woken = 1'b1;
-          upd_err   = upd_err || ((fill_prev_err_r & i_upd_desc.hdr.sectors) != '0);
+          upd_err   = upd_err || ((install_prev_err_r & i_upd_desc.hdr.sectors) != '0);
         end
       end
       WAIT_WB: begin
@@ -123,7 +125,8 @@ module rl_l2_pipe_replay
                     || (wb_prev_valid_r && (wb_prev_idx_r == L2_WB_W'(i_upd_wait_idx)));
       end
       WAIT_RESOURCE: begin
-        upd_woken = i_fill_done_valid || i_wb_release_valid || fill_prev_valid_r || wb_prev_valid_r;
+        upd_woken = i_release_valid || i_wb_release_valid || release_prev_valid_r
+                    || wb_prev_valid_r;
       end
       default: begin
         upd_woken = 1'b1;
@@ -180,10 +183,10 @@ module rl_l2_pipe_replay
       // Wake-ups
       case (entry_r[idx].wait_kind)
         WAIT_MSHR: begin
-          if (i_fill_done_valid && (i_fill_done_idx == L2_MSHR_W'(entry_r[idx].wait_idx))) begin
+          if (i_install_valid && (i_install_idx == L2_MSHR_W'(entry_r[idx].wait_idx))) begin
             entry_nxt[idx].wait_kind = WAIT_NONE;
             if ((desc_r[idx].hdr.op == OP_LOAD)
-                && ((i_fill_done_err & desc_r[idx].hdr.sectors) != '0)) begin
+                && ((i_install_err & desc_r[idx].hdr.sectors) != '0)) begin
               entry_nxt[idx].err = 1'b1;
             end
           end
@@ -194,7 +197,7 @@ module rl_l2_pipe_replay
           end
         end
         WAIT_RESOURCE: begin
-          if (i_fill_done_valid || i_wb_release_valid) begin
+          if (i_release_valid || i_wb_release_valid) begin
             entry_nxt[idx].wait_kind = WAIT_NONE;
           end
         end
@@ -245,10 +248,11 @@ module rl_l2_pipe_replay
       for (int unsigned idx = 0; idx < DEPTH; idx++) begin
         entry_r[idx] <= '0;
       end
-      rr_ptr_r          <= '0;
-      free_count_r      <= RQ_CNT_W'(DEPTH);
-      fill_prev_valid_r <= 1'b0;
-      wb_prev_valid_r   <= 1'b0;
+      rr_ptr_r             <= '0;
+      free_count_r         <= RQ_CNT_W'(DEPTH);
+      install_prev_valid_r <= 1'b0;
+      release_prev_valid_r <= 1'b0;
+      wb_prev_valid_r      <= 1'b0;
     end else begin
       for (int unsigned idx = 0; idx < DEPTH; idx++) begin
         entry_r[idx] <= entry_nxt[idx];
@@ -256,16 +260,17 @@ module rl_l2_pipe_replay
       if (i_pick_take) begin
         rr_ptr_r <= (o_pick_idx == RQ_IDX_W'(DEPTH - 1)) ? '0 : o_pick_idx + 1'b1;
       end
-      free_count_r      <= free_count_r - RQ_CNT_W'(enq) + RQ_CNT_W'(retire);
-      fill_prev_valid_r <= i_fill_done_valid;
-      wb_prev_valid_r   <= i_wb_release_valid;
+      free_count_r         <= free_count_r - RQ_CNT_W'(enq) + RQ_CNT_W'(retire);
+      install_prev_valid_r <= i_install_valid;
+      release_prev_valid_r <= i_release_valid;
+      wb_prev_valid_r      <= i_wb_release_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    fill_prev_idx_r <= i_fill_done_idx;
-    fill_prev_err_r <= i_fill_done_err;
-    wb_prev_idx_r   <= i_wb_release_idx;
+    install_prev_idx_r <= i_install_idx;
+    install_prev_err_r <= i_install_err;
+    wb_prev_idx_r <= i_wb_release_idx;
     if (enq) begin
       desc_r[alloc_idx] <= i_upd_desc;
     end

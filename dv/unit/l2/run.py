@@ -24,6 +24,8 @@ SOURCES = [
     "rtl/l2/rl_l2_pipe_data.sv",
     "rtl/l2/rl_l2_pipe.sv",
     "rtl/l2/rl_l2_bank.sv",
+    "rtl/l2/rl_mem_mux.sv",
+    "dv/unit/l2/tb_l2_delay.sv",
     "dv/unit/l2/tb_l2_bank.sv",
 ]
 
@@ -32,6 +34,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/unit/l2", help="build folder")
     parser.add_argument("--test", default=None, help="run only this test")
+    parser.add_argument("--seed", default=1, type=int, help="Python random seed")
     args = parser.parse_args()
     build = Path(args.build).resolve()
 
@@ -58,6 +61,7 @@ def main():
         test_dir=HERE,
         build_dir=build,
         testcase=args.test,
+        seed=args.seed,
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
         extra_env={"PYTHONDONTWRITEBYTECODE": "1"},
         results_xml=str(build / "results.xml"),

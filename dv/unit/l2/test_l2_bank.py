@@ -9,12 +9,15 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
 N_CU = 4
+N_BANKS = 2
 XRSP_DEPTH = 6
 LINE = 128
 SECTOR = 32
 OP_LOAD, OP_STORE, OP_ATOMIC = 0, 1, 2
 RAM_SIZE = 1 << 21
 TAGS = RAM_SIZE // (LINE * 256)
+ALLOC_SECTORS_LSB = 6
+ALLOC_LADDR_LSB = 14
 
 REQ_FIELDS = [("warp", 6), ("tag", 8), ("fill", 1), ("mshr", 5), ("epoch", 1),
               ("op", 3), ("aop", 4), ("asize", 1), ("scope", 2), ("sem", 2),
@@ -55,163 +58,91 @@ def halves_of(sectors):
     return [half for half in range(2) if (sectors >> (2 * half)) & 3]
 
 
-class Bench:
-    def __init__(self, dut, latency=0):
-        self.dut = dut
-        self.ram = AxiRam(AxiBus.from_prefix(dut, "axi"), dut.clk, dut.rst_n,
-                          reset_active_level=False, size=RAM_SIZE)
-        for interface in (self.ram.read_if, self.ram.write_if):
-            interface.log.setLevel(logging.WARNING)
-        self.latency = latency
-        self.err_sectors = set()
-        self.err_events = []
-        plain_read = self.ram.read_if._read
+def partial_mask(sectors):
+    """Random byte mask over the given sectors with at least one byte missing in each."""
+    mask = 0
+    for sector in range(4):
+        if (sectors >> sector) & 1:
+            bits = random.getrandbits(32) | 1
+            bits &= ~(1 << random.randrange(1, 32))
+            mask |= bits << (32 * sector)
+    return mask
 
-        async def read(address, length):
-            if (address // SECTOR) in self.err_sectors:
-                raise IOError("injected read error")
-            if self.latency and address % LINE == 0:
-                await ClockCycles(dut.clk, self.latency)
-            return await plain_read(address, length)
 
-        self.ram.read_if._read = read
-        init = bytes(random.getrandbits(8) for _ in range(RAM_SIZE))
-        self.ram.write(0, init)
-        self.mem = bytearray(init)
+class Port:
+    """Request driver and response checker of one bank."""
+
+    def __init__(self, bench, index):
+        self.bench = bench
+        self.index = index
         self.queue = []
         self.outstanding = {}
-        self.next_id = 0
         self.room = [1] * N_CU
         self.occupancy = [0] * N_CU
         self.credit_due = [[] for _ in range(N_CU)]
-        self.credit_delay = (1, 4)
-        self.cycle = 0
-        self.accepted = 0
-        self.completed = 0
-        self.last_rsp_cycle = 0
+        self.cap = None
 
-    async def start(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-        dut.rst_n.value = 0
-        dut.req_valid.value = 0
-        dut.req_bits.value = 0
-        dut.rsp_credit.value = 0
-        await ClockCycles(dut.clk, 4)
-        dut.rst_n.value = 1
-        cocotb.start_soon(self.driver())
-        cocotb.start_soon(self.monitor())
-        for _ in range(200):
-            await RisingEdge(dut.clk)
-            if dut.init_done.value == 1:
-                return
-        assert False, "init_done never rose"
-
-    # Requests
-    def new_id(self):
-        ident = self.next_id
-        self.next_id = (self.next_id + 1) % (48 * 256)
-        assert ident not in self.outstanding, "request id reused while outstanding"
-        return ident // 256, ident % 256
-
-    def load(self, laddr, sectors, src=None):
-        self.queue.append(dict(op=OP_LOAD, laddr=laddr, sectors=sectors,
-                               src=random.randrange(N_CU) if src is None else src))
-
-    def store(self, laddr, sectors, mask=None, src=None):
-        if mask is None:
-            mask = 0
-            for sector in range(4):
-                if (sectors >> sector) & 1:
-                    mask |= random.choice([(1 << 32) - 1, random.getrandbits(32) | 1]) << (32 * sector)
-        data = bytes(random.getrandbits(8) for _ in range(LINE))
-        self.queue.append(dict(op=OP_STORE, laddr=laddr, sectors=sectors, mask=mask, data=data,
-                               src=random.randrange(N_CU) if src is None else src))
-
-    def atomic(self, laddr, src=0):
-        self.queue.append(dict(op=OP_ATOMIC, laddr=laddr, sectors=1, mask=0xF, data=bytes(LINE),
-                               src=src))
-
-    def beats_of(self, req):
-        if req["op"] == OP_LOAD:
-            return [dict(half=halves_of(req["sectors"])[0], be=0, data=0)]
-        beats = []
-        for half in halves_of(req["sectors"]):
-            be = (req["mask"] >> (64 * half)) & ((1 << 64) - 1)
-            data = int.from_bytes(req["data"][64 * half:64 * half + 64], "little")
-            beats.append(dict(half=half, be=be, data=data))
-        return beats
-
-    def accept(self, req):
-        base = req["laddr"] * LINE
-        expect = dict(req=req, beats=[], err=False)
-        if req["op"] == OP_LOAD:
-            expect["data"] = bytes(self.mem[base:base + LINE])
-            expect["err"] = any((req["sectors"] >> s) & 1 and (req["laddr"] * 4 + s) in self.err_sectors
-                                for s in range(4))
-        elif req["op"] == OP_STORE:
-            for byte in range(LINE):
-                if (req["mask"] >> byte) & 1:
-                    self.mem[base + byte] = req["data"][byte]
-        else:
-            expect["err"] = True
-        self.outstanding[(req["warp"], req["tag"])] = expect
-        self.accepted += 1
+    def signal(self, name):
+        return getattr(self.bench.dut, f"bank{self.index}_{name}")
 
     async def driver(self):
-        dut = self.dut
+        bench = self.bench
+        clk = bench.dut.clk
+        valid = self.signal("req_valid")
+        bits = self.signal("req_bits")
+        ready = self.signal("req_ready")
         current = None
         beats = []
         while True:
-            if current is None and self.queue and self.room[self.queue[0]["src"]]:
+            free = self.cap is None or len(self.outstanding) < self.cap
+            if current is None and free and self.queue and self.room[self.queue[0]["src"]]:
                 current = self.queue.pop(0)
-                current["warp"], current["tag"] = self.new_id()
-                beats = self.beats_of(current)
+                current["warp"], current["tag"] = bench.new_id()
+                beats = bench.beats_of(current)
             if current is not None:
                 beat = beats[0]
                 fields = dict(current, half=beat["half"], last=int(len(beats) == 1), be=beat["be"],
                               data=beat["data"])
-                dut.req_valid.value = 1
-                dut.req_bits.value = pack(REQ_FIELDS, fields)
+                valid.value = 1
+                bits.value = pack(REQ_FIELDS, fields)
             else:
-                dut.req_valid.value = 0
+                valid.value = 0
             await ReadOnly()
-            fire = current is not None and dut.req_ready.value == 1
-            await RisingEdge(dut.clk)
+            fire = current is not None and ready.value == 1
+            await RisingEdge(clk)
             if fire:
                 beats.pop(0)
                 if not beats:
-                    self.accept(current)
+                    bench.accept(self, current)
                     current = None
 
-    async def monitor(self):
-        dut = self.dut
-        while True:
-            await ReadOnly()
-            self.cycle += 1
-            room = dut.rsp_room.value.to_unsigned()
-            self.room = [(room >> cu) & 1 for cu in range(N_CU)]
-            if dut.err_valid.value == 1:
-                self.err_events.append((dut.err_cause.value.to_unsigned(), dut.err_addr.value.to_unsigned()))
-            credit = 0
-            for cu in range(N_CU):
-                if self.credit_due[cu] and self.credit_due[cu][0] <= self.cycle:
-                    self.credit_due[cu].pop(0)
-                    self.occupancy[cu] -= 1
-                    credit |= 1 << cu
-            if dut.rsp_valid.value == 1:
-                self.response(unpack(RSP_FIELDS, dut.rsp_bits.value.to_unsigned()))
-            await RisingEdge(dut.clk)
-            dut.rsp_credit.value = credit
+    def sample(self):
+        """Settled outputs of this cycle; returns the credit pulses for the next one."""
+        bench = self.bench
+        room = self.signal("rsp_room").value.to_unsigned()
+        self.room = [(room >> cu) & 1 for cu in range(N_CU)]
+        if self.signal("err_valid").value == 1:
+            bench.err_events.append((self.signal("err_cause").value.to_unsigned(),
+                                     self.signal("err_addr").value.to_unsigned()))
+        credit = 0
+        for cu in range(N_CU):
+            if self.credit_due[cu] and self.credit_due[cu][0] <= bench.cycle:
+                self.credit_due[cu].pop(0)
+                self.occupancy[cu] -= 1
+                credit |= 1 << cu
+        if self.signal("rsp_valid").value == 1:
+            self.response(unpack(RSP_FIELDS, self.signal("rsp_bits").value.to_unsigned()))
+        return credit
 
     def response(self, rsp):
+        bench = self.bench
         cu = rsp["dst"]
         self.occupancy[cu] += 1
-        assert self.occupancy[cu] <= XRSP_DEPTH, f"response queue {cu} overflow"
-        due = max([self.cycle + random.randint(*self.credit_delay)] + self.credit_due[cu][-1:]) + 0
+        assert self.occupancy[cu] <= XRSP_DEPTH, f"bank {self.index} response queue {cu} overflow"
+        due = max([bench.cycle + random.randint(*bench.credit_delay)] + self.credit_due[cu][-1:])
         self.credit_due[cu].append(due)
         key = (rsp["warp"], rsp["tag"])
-        assert key in self.outstanding, f"response without a request {key}"
+        assert key in self.outstanding, f"bank {self.index}: response without a request {key}"
         expect = self.outstanding[key]
         req = expect["req"]
         assert rsp["op"] == req["op"], f"op {rsp['op']} for {req}"
@@ -237,15 +168,202 @@ class Bench:
             done = True
         if done:
             del self.outstanding[key]
-            self.completed += 1
-            self.last_rsp_cycle = self.cycle
+            bench.completed += 1
+            bench.last_rsp_cycle = bench.cycle
+
+
+class Bench:
+    """Banks 0 and 1 with their DRAM port, a byte model of memory and an AXI log."""
+
+    def __init__(self, dut, latency=0):
+        self.dut = dut
+        self.ram = AxiRam(AxiBus.from_prefix(dut, "axi"), dut.clk, dut.rst_n,
+                          reset_active_level=False, size=RAM_SIZE)
+        for interface in (self.ram.read_if, self.ram.write_if):
+            interface.log.setLevel(logging.WARNING)
+        self.latency = latency
+        self.err_sectors = set()
+        self.err_events = []
+        plain_read = self.ram.read_if._read
+
+        # Serial latency per burst, on top of the pipelined stage in the wrapper
+        async def read(address, length):
+            if (address // SECTOR) in self.err_sectors:
+                raise IOError("injected read error")
+            if self.latency and address % LINE == 0:
+                await ClockCycles(dut.clk, self.latency)
+            return await plain_read(address, length)
+
+        self.ram.read_if._read = read
+        init = bytes(random.getrandbits(8) for _ in range(RAM_SIZE))
+        self.ram.write(0, init)
+        self.mem = bytearray(init)
+        self.ports = [Port(self, index) for index in range(N_BANKS)]
+        self.next_id = 0
+        self.credit_delay = (1, 4)
+        self.cycle = 0
+        self.accepted = 0
+        self.completed = 0
+        self.last_rsp_cycle = 0
+        self.reads = []
+        self.writes = []
+        self.aw_queue = []
+        self.w_beats = []
+        self.r_beats = 0
+        self.r_first = None
+        self.r_last = None
+        self.lines_in_flight = [0] * N_BANKS
+        self.lines_at_r_last = [0] * N_BANKS
+        self.count_lines = False
+        self.store_evictions = 0
+        self.fetches = {}
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.mem_latency.value = 0
+        for port in self.ports:
+            port.signal("req_valid").value = 0
+            port.signal("req_bits").value = 0
+            port.signal("rsp_credit").value = 0
+        await ClockCycles(dut.clk, 4)
+        dut.rst_n.value = 1
+        for port in self.ports:
+            cocotb.start_soon(port.driver())
+        cocotb.start_soon(self.monitor())
+        for _ in range(200):
+            await RisingEdge(dut.clk)
+            if all(port.signal("init_done").value == 1 for port in self.ports):
+                return
+        assert False, "init_done never rose"
+
+    def set_mem_latency(self, cycles):
+        self.dut.mem_latency.value = cycles
+
+    # Requests
+    def new_id(self):
+        ident = self.next_id
+        self.next_id = (self.next_id + 1) % (48 * 256)
+        key = (ident // 256, ident % 256)
+        assert all(key not in port.outstanding for port in self.ports), \
+            "request id reused while outstanding"
+        return key
+
+    def port_of(self, laddr):
+        bank = bank_of(laddr)
+        assert bank < N_BANKS, f"line {laddr:#x} belongs to bank {bank}"
+        return self.ports[bank]
+
+    def load(self, laddr, sectors, src=None):
+        self.port_of(laddr).queue.append(
+            dict(op=OP_LOAD, laddr=laddr, sectors=sectors,
+                 src=random.randrange(N_CU) if src is None else src))
+
+    def store(self, laddr, sectors, mask=None, src=None):
+        if mask is None:
+            mask = 0
+            for sector in range(4):
+                if (sectors >> sector) & 1:
+                    mask |= random.choice([(1 << 32) - 1, random.getrandbits(32) | 1]) << (32 * sector)
+        data = bytes(random.getrandbits(8) for _ in range(LINE))
+        self.port_of(laddr).queue.append(
+            dict(op=OP_STORE, laddr=laddr, sectors=sectors, mask=mask, data=data,
+                 src=random.randrange(N_CU) if src is None else src))
+
+    def atomic(self, laddr, src=0):
+        self.port_of(laddr).queue.append(
+            dict(op=OP_ATOMIC, laddr=laddr, sectors=1, mask=0xF, data=bytes(LINE), src=src))
+
+    def beats_of(self, req):
+        if req["op"] == OP_LOAD:
+            return [dict(half=halves_of(req["sectors"])[0], be=0, data=0)]
+        beats = []
+        for half in halves_of(req["sectors"]):
+            be = (req["mask"] >> (64 * half)) & ((1 << 64) - 1)
+            data = int.from_bytes(req["data"][64 * half:64 * half + 64], "little")
+            beats.append(dict(half=half, be=be, data=data))
+        return beats
+
+    def accept(self, port, req):
+        base = req["laddr"] * LINE
+        expect = dict(req=req, beats=[], err=False)
+        if req["op"] == OP_LOAD:
+            expect["data"] = bytes(self.mem[base:base + LINE])
+            expect["err"] = any((req["sectors"] >> s) & 1 and (req["laddr"] * 4 + s) in self.err_sectors
+                                for s in range(4))
+        elif req["op"] == OP_STORE:
+            for byte in range(LINE):
+                if (req["mask"] >> byte) & 1:
+                    self.mem[base + byte] = req["data"][byte]
+        else:
+            expect["err"] = True
+        port.outstanding[(req["warp"], req["tag"])] = expect
+        self.accepted += 1
+
+    # Responses, credits and the DRAM port, one cycle at a time
+    async def monitor(self):
+        dut = self.dut
+        pipes = [dut.g_bank[index].u_bank.u_pipe for index in range(N_BANKS)]
+        mshrs = [dut.g_bank[index].u_bank.u_mshr for index in range(N_BANKS)]
+        while True:
+            await ReadOnly()
+            self.cycle += 1
+            credits = [port.sample() for port in self.ports]
+            self.sample_axi()
+            for index in range(N_BANKS):
+                if self.r_first is not None and self.count_lines:
+                    self.lines_in_flight[index] += bin(mshrs[index].valid.value.to_unsigned()).count("1")
+                if pipes[index].o_alloc_valid.value == 1:
+                    alloc = pipes[index].o_alloc.value.to_unsigned()
+                    if (alloc >> ALLOC_SECTORS_LSB) & 0xF == 0:
+                        self.store_evictions += 1
+                    else:
+                        laddr = alloc >> ALLOC_LADDR_LSB
+                        self.fetches[laddr] = self.fetches.get(laddr, 0) + 1
+            await RisingEdge(dut.clk)
+            for port, credit in zip(self.ports, credits):
+                port.signal("rsp_credit").value = credit
+
+    def sample_axi(self):
+        dut = self.dut
+        if dut.axi_arvalid.value == 1 and dut.axi_arready.value == 1:
+            self.reads.append((self.cycle, dut.axi_araddr.value.to_unsigned(),
+                               dut.axi_arlen.value.to_unsigned()))
+        if dut.axi_rvalid.value == 1 and dut.axi_rready.value == 1:
+            self.r_beats += 1
+            if self.r_first is None:
+                self.r_first = self.cycle
+            self.r_last = self.cycle
+            self.lines_at_r_last = list(self.lines_in_flight)
+        if dut.axi_awvalid.value == 1 and dut.axi_awready.value == 1:
+            self.aw_queue.append(dut.axi_awaddr.value.to_unsigned())
+        if dut.axi_wvalid.value == 1 and dut.axi_wready.value == 1:
+            self.w_beats.append((dut.axi_wdata.value.to_unsigned(), dut.axi_wstrb.value.to_unsigned()))
+        while self.aw_queue and len(self.w_beats) >= 4:
+            strb = 0
+            data = 0
+            for beat in range(4):
+                beat_data, beat_strb = self.w_beats.pop(0)
+                strb |= beat_strb << (32 * beat)
+                data |= beat_data << (256 * beat)
+            self.writes.append(dict(laddr=self.aw_queue.pop(0) // LINE, strb=strb,
+                                    data=data.to_bytes(LINE, "little")))
+
+    def lines_read(self):
+        return {address // LINE for _, address, _ in self.reads}
+
+    def idle(self):
+        return all(not port.queue and not port.outstanding for port in self.ports)
 
     async def drain(self, limit=20000):
         for _ in range(limit):
             await RisingEdge(self.dut.clk)
-            if not self.queue and not self.outstanding:
+            if self.idle():
                 return
-        assert False, f"{len(self.outstanding)} requests never answered, {len(self.queue)} not sent"
+        waiting = sum(len(port.outstanding) for port in self.ports)
+        queued = sum(len(port.queue) for port in self.ports)
+        assert False, f"{waiting} requests never answered, {queued} not sent"
 
     def dram_line(self, laddr):
         return bytes(self.ram.read(laddr * LINE, LINE))
@@ -375,6 +493,31 @@ async def test_victim_in_use(dut):
 
 
 @cocotb.test()
+async def test_set_thrash(dut):
+    """More misses to one set than it has ways, all waiting together."""
+    bench = Bench(dut, latency=20)
+    await bench.start()
+    lines = [line(7, tag) for tag in range(32)]
+    for count in (17, 20, 24, 32):
+        bench.fetches.clear()
+        for laddr in lines[:count]:
+            bench.load(laddr, random.randrange(1, 16))
+        await bench.drain()
+        # A filled line stays until its own load has replayed, so no line is fetched twice
+        assert max(bench.fetches.values()) == 1, f"refetched lines {bench.fetches}"
+    for _ in range(200):
+        laddr = random.choice(lines)
+        if random.random() < 0.3:
+            bench.store(laddr, random.randrange(1, 16))
+        else:
+            bench.load(laddr, random.randrange(1, 16))
+    await bench.drain(100000)
+    for laddr in lines:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+
+
+@cocotb.test()
 async def test_read_errors(dut):
     bench = Bench(dut, latency=5)
     await bench.start()
@@ -458,3 +601,137 @@ async def test_hit_bandwidth(dut):
         rate = cycles / count
         dut._log.info("loads with sectors %x: %.2f cycles each", sectors, rate)
         assert rate <= budget * 1.1, f"hit rate {rate:.2f} cycles per load, budget {budget}"
+
+
+@cocotb.test()
+async def test_store_dirty_victim(dut):
+    """Stores that can only evict dirty lines write at once, without a fetch."""
+    bench = Bench(dut)
+    await bench.start()
+    set_idx = 45
+    lines = [line(set_idx, tag) for tag in range(25)]
+    masks = {}
+
+    def partial_store(laddr):
+        sectors = random.randrange(1, 16)
+        masks[laddr] = partial_mask(sectors)
+        bench.store(laddr, sectors, mask=masks[laddr])
+
+    async def written_back(count):
+        for _ in range(2000):
+            await RisingEdge(dut.clk)
+            if len(bench.writes) >= count:
+                await ClockCycles(dut.clk, 20)
+                return
+        assert False, f"{len(bench.writes)} of {count} write-backs seen"
+
+    def check_writes(count):
+        assert len(bench.writes) == count, f"{len(bench.writes)} write-backs, expected {count}"
+        victims = [write["laddr"] for write in bench.writes]
+        assert len(set(victims)) == count, f"a line written back twice: {victims}"
+        for write in bench.writes:
+            laddr = write["laddr"]
+            assert laddr in masks, f"write-back of line {laddr:#x} that was never stored"
+            assert write["strb"] == masks[laddr], f"line {laddr:#x}: strobes differ from its stores"
+            base = laddr * LINE
+            assert bench.dram_line(laddr) == bytes(bench.mem[base:base + LINE]), \
+                f"line {laddr:#x}: DRAM image wrong after write-back"
+        assert not bench.reads, f"read bursts {bench.reads} for stores"
+
+    # Sixteen dirty partial lines fill the set, way w holding tag w
+    bits = 0
+    for way, laddr in enumerate(lines[:16]):
+        partial_store(laddr)
+        bits = plru_touch(bits, way)
+    await bench.drain()
+
+    # A seventeenth store evicts the pseudo-LRU way
+    partial_store(lines[16])
+    await bench.drain()
+    await written_back(1)
+    check_writes(1)
+    victim = lines[plru_pick(bits, 0xFFFF)]
+    assert bench.writes[0]["laddr"] == victim, f"victim {bench.writes[0]['laddr']:#x}, not {victim:#x}"
+    assert bench.store_evictions == 1, bench.store_evictions
+
+    # Eight more back to back, with only four write-back entries
+    for laddr in lines[17:]:
+        partial_store(laddr)
+    await bench.drain()
+    await written_back(9)
+    check_writes(9)
+    assert bench.store_evictions == 9, bench.store_evictions
+
+    # Every line reads back its stored bytes over the DRAM image
+    for laddr in lines:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_store_evict_mix(dut):
+    """Partial stores and loads on 24 lines of one set keep every victim dirty."""
+    bench = Bench(dut, latency=20)
+    await bench.start()
+    bench.credit_delay = (1, 8)
+    hot = [line(50, tag) for tag in range(24)]
+    for _ in range(2000):
+        laddr = random.choice(hot)
+        sectors = random.randrange(1, 16)
+        if random.random() < 0.6:
+            bench.store(laddr, sectors, mask=partial_mask(sectors))
+        else:
+            bench.load(laddr, sectors)
+    await bench.drain(200000)
+    await ClockCycles(dut.clk, 200)
+    for laddr in hot:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+    dut._log.info("%d store evictions, %d write-backs", bench.store_evictions, len(bench.writes))
+    assert bench.store_evictions > 100, bench.store_evictions
+
+
+async def stream_lines(bench, first, cap):
+    """Four-sector loads to every line of banks 0 and 1 in a 256 KiB range.
+
+    Returns the R data-busy fraction and the lines held in each bank's MSHR
+    file, both from the first R beat to the last.
+    """
+    count = (256 << 10) // LINE
+    for index, laddr in enumerate(range(first, first + count)):
+        if bank_of(laddr) < N_BANKS:
+            bench.load(laddr, 0xF, src=index % N_CU)
+    for port in bench.ports:
+        port.cap = cap
+    bench.r_beats = 0
+    bench.r_first = None
+    bench.lines_in_flight = [0] * N_BANKS
+    bench.count_lines = True
+    await bench.drain(100000)
+    bench.count_lines = False
+    for port in bench.ports:
+        port.cap = None
+    window = bench.r_last - bench.r_first + 1
+    busy = bench.r_beats / window
+    lines = [total / window for total in bench.lines_at_r_last]
+    return busy, lines
+
+
+@cocotb.test()
+async def test_stream(dut):
+    """Both banks of one DRAM port stream misses from a 200-cycle pipelined memory."""
+    bench = Bench(dut)
+    bench.credit_delay = (1, 2)
+    await bench.start()
+    bench.set_mem_latency(200)
+    size = (256 << 10) // LINE
+
+    # As many loads as the banks take, then 25 a bank, which keeps about 23
+    # lines in each MSHR file because two loads sit in the pipeline
+    busy_open, lines_open = await stream_lines(bench, 0, None)
+    busy_capped, lines_capped = await stream_lines(bench, size, 25)
+    dut._log.info("R data busy %.3f with %.1f/%.1f lines in flight, %.3f with %.1f/%.1f",
+                  busy_open, *lines_open, busy_capped, *lines_capped)
+    assert min(lines_open) >= 23, f"only {lines_open} lines in flight"
+    assert busy_open >= 0.85, f"R data busy {busy_open:.3f}"
+    assert busy_capped >= 0.85, f"R data busy {busy_capped:.3f} with {lines_capped} lines in flight"

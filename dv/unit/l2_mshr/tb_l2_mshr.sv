@@ -145,7 +145,8 @@ module tb_l2_mshr
           end else begin
             res_kind[bank] = RES_RETRY;
           end
-        end else if (lk_wb_hit[bank] || !mshr_free[bank] || (cmd_wb[bank] && !wb_free[bank])) begin
+        end else if (lk_wb_hit[bank] || (!mshr_free[bank] && (cmd_sectors[bank] != '0))
+                     || (cmd_wb[bank] && !wb_free[bank])) begin
           res_kind[bank] = RES_RETRY;
         end else begin
           res_kind[bank] = RES_ALLOC;

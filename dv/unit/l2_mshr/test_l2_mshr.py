@@ -156,6 +156,7 @@ class Harness:
         self.wr_err = set()
         self.generators = [None] * N_BANK
         self.stats = {"alloc": 0, "merge": 0, "retry": 0, "covered": 0, "fill": 0, "wb": 0,
+                      "wb_only": 0,
                       "r_beats": 0, "err_events": 0, "interleaved": 0, "full": 0, "wb_full": 0}
         self.expected_errors = set()
         self.observed_errors = []
@@ -460,12 +461,16 @@ class Harness:
 
         kind = field_of(out["res_kind"], bank, 2)
         if kind == RES_ALLOC:
-            idx = field_of(out["res_idx"], bank, 5)
-            assert idx not in self.mshr[bank]
-            self.mshr[bank][idx] = Mshr(cmd.laddr, cmd.way, cmd.window, cmd.gen,
-                                        cmd.sectors, cmd.sectors)
-            self.line_mshr[bank][cmd.laddr] = idx
-            self.stats["alloc"] += 1
+            if cmd.sectors == 0:
+                # Only a write-back entry, for a store over a dirty victim
+                self.stats["wb_only"] += 1
+            else:
+                idx = field_of(out["res_idx"], bank, 5)
+                assert idx not in self.mshr[bank]
+                self.mshr[bank][idx] = Mshr(cmd.laddr, cmd.way, cmd.window, cmd.gen,
+                                            cmd.sectors, cmd.sectors)
+                self.line_mshr[bank][cmd.laddr] = idx
+                self.stats["alloc"] += 1
             if cmd.victim is not None:
                 wb_idx = field_of(out["res_wb_idx"], bank, 2)
                 assert wb_idx not in self.wb[bank]
@@ -816,6 +821,49 @@ async def test_wb_hazard(dut):
         harness.generators[bank] = traffic(bank)
     await harness.drain()
     assert harness.stats["retry"] > 20 * 2 * 30, harness.stats
+    dut._log.info("stats %s", harness.stats)
+
+
+@cocotb.test()
+async def test_wb_only(dut):
+    """Allocations with no sectors reserve only a write-back entry, even with every MSHR busy."""
+    harness = await start(dut, 8, Config(latency=(30, 60), write_latency=(10, 40)))
+
+    # Every MSHR waits on a held AR channel while eight victims pass through
+    harness.block_ar = True
+
+    def full_then_victims(bank):
+        for _ in range(N_MSHR):
+            yield Cmd(harness.fresh_line(bank), ALL_SECTORS)
+        for _ in range(8):
+            laddr = harness.fresh_line(bank)
+            yield Cmd(laddr, 0, victim=harness.make_victim(bank, laddr))
+
+    for bank in range(N_BANK):
+        harness.generators[bank] = full_then_victims(bank)
+    for _ in range(3000):
+        await harness.cycle()
+        if all(gen is None and harness.cmd[bank] is None and not harness.wb[bank]
+               for bank, gen in enumerate(harness.generators)):
+            break
+    assert harness.stats["wb_only"] == 2 * 8, harness.stats
+    assert harness.stats["full"] > 100, harness.stats
+    assert all(len(harness.mshr[bank]) == N_MSHR for bank in range(N_BANK))
+    harness.block_ar = False
+    await harness.drain()
+
+    # Mixed with misses, merges and ordinary victims
+    def mixed(bank):
+        for cmd in random_traffic(harness, bank, 400, sets=16, tags=64):
+            if cmd != "wait" and harness.rng.random() < 0.25:
+                laddr = harness.fresh_line(bank)
+                yield Cmd(laddr, 0, victim=harness.make_victim(bank, laddr))
+            yield cmd
+
+    for bank in range(N_BANK):
+        harness.generators[bank] = mixed(bank)
+    await harness.drain()
+    assert harness.stats["wb_only"] > 2 * 8 + 100, harness.stats
     dut._log.info("stats %s", harness.stats)
 
 
