@@ -11,11 +11,14 @@ RTL_FILES  := $(shell grep -v '^\s*\(#\|$$\)' rtl/rl.f)
 MACRO_VIEW := syn/asap7_macros.sv
 TOP        := rl_top
 
-.PHONY: all ci lint lint-sim lint-syn elab test test-unit model help
+.PHONY: all ci lint lint-sim lint-syn lint-atom elab test test-top test-model test-units model help
 
 all: ci
 
-ci: lint elab test
+# Checks that do not share a build run side by side, the top-level suite last
+ci:
+	$(MAKE) -j4 lint elab test-model test-units
+	$(MAKE) mutants test-top
 
 help:
 	@echo "make lint | elab | test | ci | model"
@@ -43,16 +46,20 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c lint/elab.tcl
 
-test: test-unit
+test: test-model test-units test-top
+
+test-top:
 	$(PYTHON) dv/cocotb/run_tests.py --build $(BUILD)/sim --jobs $(JOBS)
+
+test-model:
+	$(PYTHON) -m pytest -q dv/cocotb/test_model_unit.py
 
 UNITS := common xbar l1 l2 l2_mshr atom csr
 
-test-unit:
-	$(PYTHON) -m pytest -q dv/cocotb/test_model_unit.py
-	for unit in $(UNITS); do \
-	  $(PYTHON) dv/unit/$$unit/run.py --build $(BUILD)/unit/$$unit || exit 1; \
-	done
+test-units: $(addprefix unit-,$(UNITS))
+
+unit-%:
+	$(PYTHON) dv/unit/$*/run.py --build $(BUILD)/unit/$*
 
 model:
 	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model

@@ -16,6 +16,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
+MAX_WAIVERS = 2
 COPY_ITEMS = ["rtl", "dv", "lint", "syn", "Makefile"]
 RESULT_LINE = re.compile(r"^(?:\S+: )?(\d+) passed, (\d+) failed", re.MULTILINE)
 COCOTB_LINE = re.compile(r"TESTS=(\d+) PASS=(\d+) FAIL=(\d+)")
@@ -90,6 +93,20 @@ def main() -> int:
     if not rows:
         print("no mutant selected")
         return 1
+
+    waived = {}
+    for path in (WAIVERS, EQUIVALENT):
+        if path.exists():
+            with path.open() as handle:
+                waived.update({row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")})
+    with WAIVERS.open() as handle:
+        if len(list(csv.DictReader(handle, delimiter="\t"))) > MAX_WAIVERS:
+            print(f"more than {MAX_WAIVERS} waived mutants")
+            return 1
+    skipped = [row for row in rows if row["id"] in waived]
+    rows = [row for row in rows if row["id"] not in waived]
+    for row in skipped:
+        print(f"mutant {row['id']:>3} {row['unit']:<6} not run: {waived[row['id']][:90]}")
 
     work = Path(args.build).resolve()
     work.mkdir(parents=True, exist_ok=True)
