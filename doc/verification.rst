@@ -204,6 +204,80 @@ chance of a gap of up to six cycles after a request.
      - 0.2
      - none
 
+Atomics tests
+~~~~~~~~~~~~~
+
+The tests in ``test_atomics.py`` expect the atomic unit integrated in the
+banks, whatever ``ATOMIC_UNIT_BUILT`` says, so they fail while every atomic
+still gets an error response. The scoreboard checks them like any other test.
+Where the order of a test's own requests fixes the outcome, the test also works
+out every old value from the initial memory, using the reference model's
+atomic results (softfloatpy for the FP adds).
+
+For concurrent atomics to one word we rebuild the serial order from the old
+values. Each atomic is an edge from its old value to its result, and the edges
+must form one trail from the initial value that uses each of them once. A value
+can therefore be returned exactly as often as it was produced, plus once if it
+is the initial value. The trail must end at the value that a device-scope load
+reads afterwards. For example, if three FP32 adds of 1.0 to a word holding 0.0
+return 0.0, 1.0 and 1.0, then 1.0 was returned twice but produced once, and an
+update was lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``test_atomic_fp32_chain``
+     - The four ports together issue 192 FP32 adds to one word in each of
+       four phases (subnormal, normal, cancelling and wide operands, mixed
+       signs). The old values form one chain that softfloatpy reproduces bit
+       for bit
+   * - ``test_atomic_fp16x2_chain``
+     - The same with packed FP16x2 adds
+   * - ``test_atomic_int_serial``
+     - Every integer operation in 32 and 64 bits on 18 words, several to a
+       sector, and two words that take every operation, first on cold lines at
+       80-cycle latency and then with CU gaps. For an operation that commutes,
+       the chain must also end at the fold of all operands
+   * - ``test_atomic_cas``
+     - CAS success and failure in every sector and size, with noise in the
+       unused request bytes and the right compare value in the wrong lanes.
+       Counters incremented by CAS from all ports, and a spin lock (CAS 0 to
+       1, a counter and a signature stored under the lock, exchange 1 to 0)
+       whose critical sections must not overlap and must see the previous
+       holder's stores
+   * - ``test_atomic_partial_sector``
+     - Atomics to cold lines, after a partial store that covers the word,
+       misses it or covers part of it, after loads of the other sectors,
+       behind a store of the same CU, and in pairs while the fetch is in
+       flight. The sector must be read from DRAM before the atomic answers,
+       and the stored bytes must survive in the L2 and after write-back
+   * - ``test_atomic_cas_dirty_partial_evict``
+     - A line with a dirty partial sector is the oldest way of its set, and
+       the miss that evicts it comes from 3 cycles after to 16 cycles before a
+       CAS to that sector, with a store of another CU to the same sector. The
+       CAS must succeed on the merged value, at least one round must write the
+       line back while the CAS is in flight, strobes stay inside written
+       sectors and carry values their bytes held, and DRAM ends with every
+       store
+   * - ``test_atomic_malformed``
+     - 21 kinds of malformed atomic among valid adds to the same words, each
+       answered with one error beat. The error registers capture the first
+       one, and a line named only by malformed atomics is never fetched
+   * - ``test_dr05_atomic_forwarding``
+     - Design-review finding 5. An atomic, a store of another CU and, once the
+       store is acknowledged, a second atomic to the same sector, in single
+       rounds and then beside a stream of atomics from two CUs to another
+       word of the sector. The second atomic must return the stored word
+   * - ``test_atomic_mixed_words``
+     - Second-reading case R5. Patterns such as word 0, word 1, word 0 and a
+       32-bit atomic followed by an overlapping 64-bit one, back to back from
+       one CU so that acceptance order fixes every result, then spread over
+       the four ports
+   * - ``test_target_hot_atomics``
+     - The hot-address target
+
 Targets
 ~~~~~~~
 
@@ -220,6 +294,15 @@ cycle is busy on a port when RVALID and RREADY are both high. Both ports are
 measured over one span, from the first R beat on either port to the last, and
 the worse port must be busy at least 85% of it.
 
+``test_target_hot_atomics`` has every port issue FP32 adds of small integers
+to one word without gaps. After 1,000 cycles of warm-up we read the
+``ATOMICS`` counter of the word's bank, wait until at least 5,000 more atomics
+have answered and read it again. The figure is the rise of the counter divided
+by the cycles between the two reads, and it must be at least 0.9 atomics a
+cycle. The rise must match the atomics answered in the same cycles to within
+64, which allows for those in flight, and once the traffic has drained the
+counter must equal the number of atomics answered.
+
 Running
 ~~~~~~~
 
@@ -230,12 +313,22 @@ Running
    python3 dv/cocotb/run_tests.py --build build/sim --jobs 8 [test ...]
 
 The script builds the testbench once with Verilator (``--assert``,
-``--x-assign unique``, ``--x-initial unique``) and runs every test in its own
-simulator process with ``+verilator+rand+reset+2``, as many at once as
-``--jobs`` allows. It prints one line per test, the target figures and a
-closing line ``N passed, N failed``. It exits with an error when a test fails,
-the build fails or no test ran. The log of each test is
-``build/sim/tests/<test>/sim.log``.
+``--x-assign unique``, ``--x-initial unique``) and runs every test of every
+cocotb test module in ``dv/cocotb`` in its own simulator process with
+``+verilator+rand+reset+2``, as many at once as ``--jobs`` allows. Test names
+must be unique across the modules. It prints one line per test, the target
+figures and a closing line ``N passed, N failed``. It exits with an error when
+a test fails that is not a known failure, the build fails or no test ran. The
+log of each test is ``build/sim/tests/<test>/sim.log``.
+
+A test that is expected to fail for now is listed in
+``dv/cocotb/known_failures.txt``, one line each with the test name, a tab and
+the reason. A listed test still runs. When it fails, its line reads
+``known failure`` with the reason, and when it passes, ``passed (listed as
+known failure)``, which means the entry can go. Known failures are named on a
+line of their own before the closing line and are not counted as failed there
+or in the exit status. A listed test that never started (no results) still
+counts as failed.
 
 Reference model
 ---------------

@@ -18,8 +18,8 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 TOPLEVEL = "rl_tb_top"
-TEST_MODULE = "test_top"
 TEST_TIMEOUT_S = 900
+KNOWN_FAILURES = HERE / "known_failures.txt"
 
 BUILD_ARGS = [
     "--assert",
@@ -33,10 +33,12 @@ BUILD_ARGS = [
 PLUSARGS = ["+verilator+rand+reset+2"]
 
 # Tests that measure a target figure
-TARGET_TESTS = ("test_target_hit_bandwidth", "test_dr11_streaming_misses")
+TARGET_TESTS = ("test_target_hit_bandwidth", "test_dr11_streaming_misses", "test_target_hot_atomics")
 
 # Long tests start first so the parallel run ends sooner
-LONG_FIRST = ("test_target_", "test_dr11_", "test_random_", "test_dr01_", "test_dr08_")
+LONG_FIRST = ("test_target_", "test_dr11_", "test_random_", "test_dr01_", "test_dr08_", "test_atomic_cas_dirty")
+
+TEST_PATTERN = re.compile(r"^@cocotb\.test\(.*\)\s*\nasync def (test_\w+)\(", re.MULTILINE)
 
 
 def read_file_list(path):
@@ -55,9 +57,33 @@ def sources():
 
 
 def all_tests():
-    text = (HERE / f"{TEST_MODULE}.py").read_text()
-    names = re.findall(r"^@cocotb\.test\(.*\)\s*\nasync def (test_\w+)\(", text, re.MULTILINE)
+    """Test name to module, for every cocotb test module beside this script."""
+    modules = {}
+    for path in sorted(HERE.glob("test_*.py")):
+        for name in TEST_PATTERN.findall(path.read_text()):
+            if name in modules:
+                raise ValueError(f"test {name} is defined in {modules[name]} and {path.stem}")
+            modules[name] = path.stem
+    return modules
+
+
+def ordered(names):
     return sorted(names, key=lambda name: (not name.startswith(LONG_FIRST), name))
+
+
+def known_failures():
+    """Listed test name to reason. A line is the name, a tab and the reason."""
+    listed = {}
+    if not KNOWN_FAILURES.exists():
+        return listed
+    for number, line in enumerate(KNOWN_FAILURES.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        name, tab, reason = line.partition("\t")
+        if not tab or not name.strip() or not reason.strip():
+            raise ValueError(f"{KNOWN_FAILURES.name} line {number}: expected a test name, a tab and a reason")
+        listed[name.strip()] = reason.strip()
+    return listed
 
 
 def build(build_dir, jobs):
@@ -85,8 +111,9 @@ def build(build_dir, jobs):
     return True
 
 
-def run_one(build_dir, name):
-    """Run one test in its own simulator process; returns (passed, figures, seconds, reason)."""
+def run_one(build_dir, module, name):
+    """Run one test in its own simulator process; returns (passed, ran, figures, seconds, reason).
+    ran is false when the test never started, which no known-failure entry excuses."""
     test_dir = build_dir / "tests" / name
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
@@ -94,27 +121,32 @@ def run_one(build_dir, name):
     for stale in (results, figures):
         stale.unlink(missing_ok=True)
     start = time.time()
-    command = [sys.executable, str(Path(__file__).resolve()), "--build", str(build_dir), "--worker", name]
+    command = [sys.executable, str(Path(__file__).resolve()), "--build", str(build_dir), "--worker", name,
+               "--module", module]
     try:
         with open(test_dir / "sim.log", "w") as log:
             subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=TEST_TIMEOUT_S, check=False)
     except subprocess.TimeoutExpired:
-        return False, {}, time.time() - start, "timed out"
+        return False, True, {}, time.time() - start, "timed out"
     try:
         count, failed = get_results(results)
     except RuntimeError:
-        return False, {}, time.time() - start, "no results"
+        return False, False, {}, time.time() - start, "no results"
     found = json.loads(figures.read_text()) if figures.exists() else {}
     if count == 0:
-        return False, found, time.time() - start, "did not run"
-    return failed == 0, found, time.time() - start, ""
+        return False, False, found, time.time() - start, "did not run"
+    return failed == 0, True, found, time.time() - start, ""
 
 
-def worker(build_dir, name):
+def shown(value):
+    return f"{value:.1f}" if abs(value) >= 10 else f"{value:.3f}"
+
+
+def worker(build_dir, module, name):
     runner = get_runner("verilator")
     test_dir = build_dir / "tests" / name
     runner.test(
-        test_module=TEST_MODULE,
+        test_module=module,
         hdl_toplevel=TOPLEVEL,
         hdl_toplevel_lang="verilog",
         testcase=name,
@@ -133,55 +165,75 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "sim"), help="build folder")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="tests run in parallel")
     parser.add_argument("--worker", help=argparse.SUPPRESS)
+    parser.add_argument("--module", help=argparse.SUPPRESS)
     args = parser.parse_args()
     build_dir = Path(args.build).resolve()
 
     if args.worker:
-        worker(build_dir, args.worker)
+        worker(build_dir, args.module, args.worker)
         return 0
 
-    known = all_tests()
-    names = args.tests or known
-    unknown = [name for name in names if name not in known]
+    try:
+        modules = all_tests()
+        listed = known_failures()
+    except ValueError as error:
+        print(error)
+        print("0 passed, 0 failed")
+        return 1
+    names = ordered(args.tests or modules)
+    unknown = [name for name in names if name not in modules]
     if unknown:
         print(f"unknown tests: {' '.join(unknown)}")
         print("0 passed, 0 failed")
         return 1
+    stale = sorted(name for name in listed if name not in modules)
+    if stale:
+        print(f"{KNOWN_FAILURES.name} lists tests that do not exist: {' '.join(stale)}")
     if not build(build_dir, max(1, args.jobs)):
         print("0 passed, 0 failed")
         return 1
 
     passed = []
     failed = []
+    expected = []
     figures = {}
     unmeasured = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {name: pool.submit(run_one, build_dir, name) for name in names}
+        futures = {name: pool.submit(run_one, build_dir, modules[name], name) for name in names}
         for name in names:
-            ok, found, seconds, reason = futures[name].result()
+            ok, ran, found, seconds, reason = futures[name].result()
             figures.update(found)
             if name in TARGET_TESTS and not found:
                 unmeasured.append(name)
-            status = "PASS" if ok else "FAIL"
             note = f" ({reason})" if reason else ""
-            print(f"{status} {name} {seconds:.0f} s{note}", flush=True)
-            (passed if ok else failed).append(name)
+            if name in listed and ok:
+                print(f"passed (listed as known failure) {name} {seconds:.0f} s", flush=True)
+                passed.append(name)
+            elif name in listed and ran:
+                print(f"known failure {name} {seconds:.0f} s{note}: {listed[name]}", flush=True)
+                expected.append(name)
+            else:
+                print(f"{'PASS' if ok else 'FAIL'} {name} {seconds:.0f} s{note}", flush=True)
+                (passed if ok else failed).append(name)
 
     if figures or unmeasured:
         print()
         print("Target figures")
         for label, figure in figures.items():
             verdict = "PASS" if figure["value"] >= figure["required"] else "MISS"
-            print(f"  {label}: {figure['value']:.1f} {figure['unit']} "
+            print(f"  {label}: {shown(figure['value'])} {figure['unit']} "
                   f"(requirement at least {figure['required']} {figure['unit']}) {verdict}")
         for name in unmeasured:
             print(f"  {name}: not measured")
-    if failed:
+    if failed or expected:
         print()
+    if failed:
         print("Failed: " + " ".join(failed))
         print(f"Logs are in {build_dir / 'tests'}")
+    if expected:
+        print(f"Known failures ({len(expected)}): " + " ".join(expected))
     print(f"{len(passed)} passed, {len(failed)} failed")
-    return 0 if passed and not failed else 1
+    return 0 if (passed or expected) and not failed else 1
 
 
 if __name__ == "__main__":
