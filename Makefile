@@ -61,8 +61,51 @@ test-units: $(addprefix unit-,$(UNITS))
 unit-%:
 	$(PYTHON) dv/unit/$*/run.py --build $(BUILD)/unit/$*
 
+# Protocol models, outside CI: each unfixed rule must give its counterexample
+MODEL_DIR    ?= $(BUILD)/model
+RUMUR        ?= rumur
+RUMUR_FLAGS  := --deadlock-detection stuttering
+MODEL_CC     ?= gcc
+MODEL_CFLAGS := -O2 -mcx16 -pthread
+SCOPE_M      := dv/model/rl_scope_protocol.m
+PIPE_M       := dv/model/rl_l2_pipe.m
+
+define model_pass
+	sed -e '' $(2) $(3) > $(MODEL_DIR)/$(1).m
+	$(RUMUR) $(RUMUR_FLAGS) -o $(MODEL_DIR)/$(1).c $(MODEL_DIR)/$(1).m
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c
+	$(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
+
+endef
+
+define model_fail
+	sed $(2) $(3) > $(MODEL_DIR)/$(1).m
+	$(RUMUR) $(RUMUR_FLAGS) -o $(MODEL_DIR)/$(1).c $(MODEL_DIR)/$(1).m
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c
+	! $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
+	grep -q $(4) $(MODEL_DIR)/$(1).log
+
+endef
+
+test_sel = -e 's/^  TEST : 0;/  TEST : $(1);/'
+no_fix   = -e 's/^  $(1) *: 1;/  $(1) : 0;/'
+progress = -e 's/^  PROGRESS : 0;/  PROGRESS : 1;/'
+no_cover = -e 's/^  COVERS : 1;/  COVERS : 0;/'
+CX_SCOPE := -e 'must observe' -e 'forbidden litmus outcome'
+CX_PIPE  := -e 'not the latest'
+
 model:
-	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
+	mkdir -p $(MODEL_DIR)
+	$(call model_pass,scope,,$(SCOPE_M))
+	$(call model_fail,scope_wg_release,$(call test_sel,4) $(no_cover) $(call no_fix,FIX_WG_RELEASE),$(SCOPE_M),$(CX_SCOPE))
+	$(call model_fail,scope_sys_order,$(call test_sel,6) $(no_cover) $(call no_fix,FIX_SYS_ORDER),$(SCOPE_M),$(CX_SCOPE))
+	$(call model_fail,scope_gen_reuse,$(call test_sel,7) $(no_cover) $(call no_fix,FIX_GEN_REUSE),$(SCOPE_M),$(CX_SCOPE))
+	$(call model_fail,scope_load_record,$(call test_sel,5) $(no_cover) $(call no_fix,FIX_LOAD_RECORD),$(SCOPE_M),$(CX_SCOPE))
+	$(call model_fail,scope_acq_loads,$(call test_sel,2) $(no_cover) $(call no_fix,FIX_ACQ_LOADS),$(SCOPE_M),$(CX_SCOPE))
+	$(call model_pass,pipe,,$(PIPE_M))
+	$(foreach t,1 3 4 5 7,$(call model_pass,pipe_progress_$(t),$(call test_sel,$(t)) $(progress) $(no_cover),$(PIPE_M)))
+	$(call model_fail,pipe_words_fwd,$(call test_sel,4) $(no_cover) $(call no_fix,FIX_ATOMIC_FWD),$(PIPE_M),$(CX_PIPE))
+	$(call model_fail,pipe_sizes_fwd,$(call test_sel,5) $(no_cover) $(call no_fix,FIX_ATOMIC_FWD),$(PIPE_M),$(CX_PIPE))
 
 # Synthesis and timing on ASAP7, whole top unless SYN_DESIGN names a unit
 SYN_DESIGN ?= $(TOP)

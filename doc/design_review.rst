@@ -115,6 +115,30 @@ Findings on the first plan
        limit.
      - ``test_target_hit_bandwidth``
 
+Findings of the protocol models
+-------------------------------
+
+The protocol models found one more fault, which no reading had reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - CU1 loads F at workgroup scope while its request to F's bank is held,
+       issues a device acquire fence, then loads X. CU0 stores X, releases
+       with a device fence and stores F. The fence clears the L1 before the
+       load of F is granted, so CU1 reads the new F and the old X.
+     - ordering violation
+     - A device or system acquire fence waits until its warp's older loads
+       have been granted, then clears the L1.
+     - ``scope_acq_loads`` model run; litmus test ``test_acq_fence_waits_loads``
+
 Cases from a second reading of the plan
 ---------------------------------------
 
