@@ -51,11 +51,16 @@ def run_one(row, work: Path, timeout: int):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
-        # The line may have moved; take it only if its text is still unique
+        # The line may have moved: take the one copy of its text within 20
+        # lines of where it was drawn, or the only copy in the file
         same = [number for number, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
-        if len(same) != 1:
+        near = [number for number in same if abs(number - index) <= 20]
+        if len(near) == 1:
+            index = near[0]
+        elif len(same) == 1:
+            index = same[0]
+        else:
             return row, "line gone", ""
-        index = same[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
 

@@ -3,7 +3,8 @@
 Rillet-L2 is a scoped-coherence cache hierarchy for a four-compute-unit GPU
 cluster, written in SystemVerilog for ASAP7 at 320 MHz. Each compute unit has a
 32 KiB sectored write-through L1, a four-by-four crossbar connects the L1s to a
-512 KiB four-bank 16-way write-back L2, and two AXI4 ports lead to DRAM.
+512 KiB four-bank 16-way write-back L2, and two AXI4 ports lead to DRAM. An APB
+register block reports errors and counts traffic.
 
 ```
  CU0..CU3 request (valid/ready) / response (valid)
@@ -14,38 +15,50 @@ cluster, written in SystemVerilog for ASAP7 at 320 MHz. Each compute unit has a
       |                 ^
  [rl_l2_bank] x4      128 KiB, 16-way, P0..P5 pipeline, 32 MSHRs,
       |               48-entry replay queue, write-back buffer
- [rl_mem_mux] x2
+ [rl_mem_mux] x2                        [rl_csr] -- APB, o_irq
       |
  AXI4 DRAM port 0 (banks 0, 1)   AXI4 DRAM port 1 (banks 2, 3)
 ```
 
 ## Features in this release
 
-- Compute-unit ports with 48 warps, 128 B coalesced accesses, sector and byte
-  masks, 64 B response beats, and error responses for malformed requests.
+- Compute-unit ports with 48 warps, 128 B coalesced accesses with sector and
+  byte masks, 64 B response beats, and one error response for a malformed
+  request.
 - L1: workgroup-scope loads cached, device- and system-scope loads bypassed,
-  write-through no-allocate stores that invalidate, MSHRs with per-sector
+  write-through no-allocate stores that invalidate, 32 MSHRs with per-sector
   pending, stale and error flags, eight-warp merging, replays by way and a fill
   holding buffer.
-- Crossbar: per source and bank virtual output queues, whole-request grants
-  with grant reports, per-port response queues with credit-based room.
+- Crossbar: per source and bank virtual output queues with age-aware
+  round-robin and whole-request grants, grant reports to the tiles, and
+  per-port response queues with credit-based room.
 - L2 bank: sectored tags with per-byte valid masks, so partial writes allocate
-  without a fetch, hazard detection with a replay queue, fetch of missing
-  bytes on a full read of a partial sector, 4-beat write-backs with strobes,
-  and AXI read-error propagation.
+  without a fetch (also when the victim is dirty), hazard detection with a
+  48-entry replay queue, fetch and merge of missing bytes on a full read of a
+  partial sector, 4-beat write-backs with strobes, and AXI read-error
+  propagation.
+- Registers: ID, host window base, limit and enable, sticky error status with
+  the first error's cause and address, interrupt enable, and 64-bit counters
+  (cycles, response beats per port, R and W beats per DRAM port, atomics per
+  bank), with a C header in `sw/rl_regs.h`.
 
-The scope engine (`rl_scope`), the atomic unit (`rl_l2_atom`), the host window
-and system scope (`rl_sys`) and the registers (`rl_csr`) are not in this
-release. Until they are, fences, non-relaxed accesses and atomics get an error
-response, the host port stays idle, and every APB access ends with PSLVERR.
+The atomic ALU (`rl_l2_atom`, with its dual-path FP32 and FP16x2 adders) is
+built and tested on its own but not yet connected to the banks, so atomics at
+the ports get an error response. The scope engine (`rl_scope`) and the host
+window with system scope (`rl_sys`) are not built: fences and non-relaxed
+accesses get an error response, the host port stays idle, and the window
+registers have no effect on traffic.
 
 ## Documents
 
-- `doc/interface.rst`: ports, transfers, memory ordering, errors, reset.
+- `doc/interface.rst`: ports, transfers, memory ordering, errors, reset and
+  registers.
 - `doc/architecture.rst` and the unit notes `doc/l1.rst`, `doc/xbar.rst`,
-  `doc/l2_pipe.rst`, `doc/l2_mshr.rst`.
+  `doc/l2_pipe.rst`, `doc/l2_mshr.rst`, `doc/l2_atom.rst`.
+- `doc/protocol_models.rst`: the Rumur models and their counterexamples.
 - `doc/design_review.rst`: review findings, fixes and covering tests.
-- `doc/verification.rst`: testbench, reference model and test list.
+- `doc/verification.rst`: testbench, reference model and tests.
+- `doc/synthesis.rst`: flow, constraints and results.
 
 ## Running
 
@@ -57,16 +70,37 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang on the simulation and
-synthesis builds), `make elab` (Yosys `read_slang`: no latch, loop, undriven or
-multiply driven net) and `make test` (unit and top-level cocotb tests on
-Verilator). Verilator 5.052, slang, Yosys with `read_slang` and Python 3.11
-are expected on the machine.
+synthesis builds), `make elab` (Yosys `read_slang`, no latch, loop, undriven or
+multiply driven net), the reference-model self-tests, every unit testbench,
+the planted faults of `dv/mutants` and the top-level cocotb suite on Verilator.
+Verilator 5.052, slang, Yosys with `read_slang` and Python 3.11 are expected on
+the machine. `make model` runs the Rumur models (Debian package `rumur`) and
+`make synth` the OpenROAD flow (`FLOW_HOME`), both outside CI.
 
 ## Measured results
 
-None yet.
+| Figure | Requirement | Measured | Target |
+| --- | --- | --- | --- |
+| L2 hit bandwidth, four-sector bypass loads to resident lines, 20,000 cycles | at least 80% of 256 B/cycle | 90.8% | `make test` (`test_target_hit_bandwidth`) |
+| Miss streaming, 1 MiB read, 200-cycle memory, worse DRAM port data-busy | at least 85% | 100% | `make test` (`test_dr11_streaming_misses`) |
+| Atomic ALU alone, worst setup slack at the slow corner (loop) | 3.125 ns clock | +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
+| `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 117,693, 6, +1,110 ps | `make synth SYN_DESIGN=rl_l1` |
+| `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
+| `rl_mem_mux` synthesized alone | 3.125 ns clock | 3,260, 0, +1,032 ps | `make synth SYN_DESIGN=rl_mem_mux` |
+
+Synthesis figures are before placement, with no wire delay. The hot-address
+atomic and fence-latency targets are not measured yet, because their units are
+not connected.
 
 ## Known issues
 
-- The scope engine, the atomic unit, the system-scope unit and the registers
-  are not built (see Features).
+- The scope engine and the system-scope unit are not built, and the atomic
+  unit is not connected to the banks (see Features).
+- The tests listed in `dv/cocotb/known_failures.txt` fail until those units
+  land, each for the reason given there.
+- `rl_l2_bank` does not pass the synthesis flow's memory check: the replay
+  queue's descriptor array is inferred as 64 x 74 bits, over the flow's
+  4,096-bit limit for flop arrays. The whole top has not been synthesized.
+- The crossbar alone is about 520,000 cells before placement, almost all in
+  its 32 flop queues of full 64 B beats.
+- Planted fault 19 is waived (reason in `dv/mutants/waivers.tsv`).
