@@ -5,9 +5,10 @@ The architecture was reviewed against the requirements before design work
 started, by working concrete cases through it: operations that meet on the
 same state, full queues, and errors and resets in mid-operation. Each fault
 below was shown with a failing case, and the plan was fixed before the RTL was
-written. A second reading of the plan produced the cases in the second table.
-The last column names the test or run that covers each fix. A covering test
-that belongs to a unit not yet built is marked as planned.
+written. The protocol models found one more fault, and a second reading of
+the plan produced the cases in the last table. The last column names the test
+or run that covers each fix. A covering test that belongs to a unit not yet
+built is marked as planned.
 
 Findings on the first plan
 --------------------------
@@ -45,7 +46,7 @@ Findings on the first plan
      - ordering violation
      - Every fence blocks its warp until its response. The epoch flips only
        into a zero counter (assertion). Store-release stays non-blocking.
-     - planned with the scope engine
+     - ``test_dr03_fence_blocks_younger``
    * - 4
      - A release fence waited for an older load's miss data (about 215 cycles
        after its last store acknowledgment), and crossbar responses outranked
@@ -54,7 +55,8 @@ Findings on the first plan
      - The per-warp counters count stores and atomics only. Loads order a
        release by crossbar grant. Fence completions have fixed priority at the
        CU port.
-     - planned with the scope engine
+     - ``test_dr04_fence_latency_with_pending_load``,
+       ``test_target_fence_latency``
    * - 5
      - An atomic forwarded from a stale held sector and lost an acknowledged
        store, and the line hazard made same-sector atomics replay (about 0.17
@@ -62,13 +64,14 @@ Findings on the first plan
      - data corruption, target miss
      - Forward only from an atomic in P4 or P5 of the same sector, otherwise
        read the array. Same-sector atomics are exempt from the line hazard.
-     - planned with the atomic unit
+     - ``test_dr05_atomic_forwarding``
    * - 6
      - The FP32 forwarding loop took about 4.9 ns against 3.125 ns.
      - timing
      - One-word loop register, dual-path FP32 adder with compound rounding,
        merge after the loop. The ALU is synthesized alone first.
-     - planned with the atomic unit
+     - ``make synth SYN_DESIGN=rl_l2_atom``: the loop arrives at 1,653 ps
+       (+1,454 ps slack) before placement
    * - 7
      - The scrubber used only idle slots, so a bank kept busy by spinning
        atomics hung the generation advance after 15 system acquires.
@@ -137,15 +140,16 @@ The protocol models found one more fault, which no reading had reported.
      - ordering violation
      - A device or system acquire fence waits until its warp's older loads
        have been granted, then clears the L1.
-     - ``scope_acq_loads`` model run; litmus test ``test_acq_fence_waits_loads``
+     - ``scope_acq_loads`` model run; ``test_mp_acquire_fence_older_load``
 
 Cases from a second reading of the plan
 ---------------------------------------
 
 Each case below held for the plan as written. The rule that fixes it is stated
-in the architecture description, and the protocol models check the first five
-(see the protocol model note). None of the units concerned is built yet, so
-every covering test is planned.
+in the architecture description, and the protocol models show the first five
+failing under the plan's rule and passing under the fix (see the protocol
+model note). Tests of the system-scope unit are planned until that unit is
+built.
 
 .. list-table::
    :header-rows: 1
@@ -164,7 +168,7 @@ every covering test is planned.
      - ordering violation
      - Every release waits for its warp's older store acknowledgments and
        load grants, whatever its scope.
-     - planned litmus test ``test_mp_wg_device_chain``
+     - ``test_mp_wg_device_chain``, ``scope_wg_release`` model run
    * - R2
      - A system acquire clears the L1 and advances the L1 epoch before the L2
        generation advances. Another warp refills the L1 from the
@@ -172,14 +176,16 @@ every covering test is planned.
      - data corruption
      - A system acquire advances the generation in all banks first, then
        clears the L1 and makes pending MSHRs stale, then responds.
-     - planned ``test_system_acquire_refill_race``
+     - ``scope_sys_order`` model run; planned
+       ``test_system_acquire_refill_race``
    * - R3
      - A slow host fill installs generation 3 behind a finished sweep. After
        the counter wraps back to 3 the old line hits as current.
      - data corruption
      - A value is reused only after a complete sweep that started after it
        retired and after the last holder finished installing.
-     - planned ``test_generation_wrap_late_fill``
+     - ``scope_gen_reuse`` model run; planned
+       ``test_generation_wrap_late_fill``
    * - R4
      - A load that merges into an older L1 MSHR overwrites the warp's record
        of a younger queued load, so a device store-release completes while
@@ -187,7 +193,7 @@ every covering test is planned.
      - ordering violation
      - The record is replaced only by a younger position and cleared once
        granted.
-     - planned litmus test ``test_lb_merged_load``
+     - ``test_lb_merged_load``, ``scope_load_record`` model run
    * - R5
      - Atomics to word 0, word 1 and word 0 of one sector on consecutive
        cycles: the third takes the second's word 1 result or loses the
@@ -196,7 +202,8 @@ every covering test is planned.
      - data corruption
      - Forward only when word address and size match; any other atomic to a
        sector with an older atomic in flight replays.
-     - planned ``test_atomic_mixed_words``
+     - ``pipe_words_fwd`` and ``pipe_sizes_fwd`` model runs;
+       ``test_atomic_mixed_words``
    * - R6
      - Software disables the host window while CUs keep polling host flags.
        New window fetches keep starting, so the held APB write never

@@ -247,9 +247,6 @@ responds. A system-scope acquire also advances the generation of the host window
 (see the System scope section), and it advances the generation in every bank
 before it clears the L1. An acq_rel access does its release part first.
 
-The scope engine that implements this paragraph is not built in this release.
-Until it is, every fence and every load, store or atomic whose semantic is not
-relaxed gets one error response and has no effect.
 
 Memory ordering
 ---------------
@@ -292,9 +289,11 @@ store S (or the initial value) when all of the following hold:
 * No store S2 to ``b`` that L must see is known to follow S. L must see S2 when
   S2 responded before L was accepted (bypass loads) or before the sector's last
   refresh point before L (workgroup loads), or when S2 is a store of CU ``c``
-  to L's line accepted before L. S2 is known to follow S when S responded
-  before S2 was accepted, or when both are stores of one CU to one line and S
-  was accepted first.
+  to L's line accepted before L. A store-release or release atomic of another
+  warp of CU ``c`` is the exception to the last rule until it responds,
+  because the tile can still hold it when L passes. S2 is known to follow S
+  when S responded before S2 was accepted, or when both are stores of one CU
+  to one line, S was accepted first and S is not a release held in the tile.
 
 The same rules apply to the old value returned by an atomic, which reads as a
 bypass load at the point where it is performed. Atomics to one address are

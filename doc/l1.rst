@@ -6,7 +6,8 @@ holds a 32 KiB write-through cache with 64 sets, 4 ways, 128 B lines and 32 B
 sectors. Workgroup-scope loads are served from it. Everything else (device and
 system loads, stores, atomics) is passed to the L2 and invalidates the L1 copy
 of the sectors it touches. The tile takes one request a cycle and returns one
-64 B beat a cycle on the CU port.
+64 B beat a cycle on the CU port. Its scope engine (``rl_scope``) orders
+releases and acquires and has a design note of its own.
 
 Structure
 ---------
@@ -17,11 +18,13 @@ Structure
    * - Module
      - Role
    * - ``rl_l1``
-     - Tile top. Connects the checker to the pipeline and holds the insertion
-       point for the scope engine.
+     - Tile top. Connects the checker, the scope engine and the pipeline.
    * - ``rl_l1_check``
-     - Checks every request, assembles two-beat stores and answers refused
+     - Checks every request, assembles two-beat stores and answers malformed
        requests with an error beat.
+   * - ``rl_scope``, ``rl_scope_order``, ``rl_scope_park``
+     - Scope engine: acknowledgment counters and epochs, load ordering by
+       grant, fences, parked releases and acquires.
    * - ``rl_l1_core``
      - Lookup pipeline, tags, valid bits, data array and the crossbar request
        queue.
@@ -70,10 +73,12 @@ at the tail of that queue, hidden from the pipeline, until the second beat has
 been checked. If either beat is bad, the first beat is taken back out and the
 whole store gets one error beat, so the L2 never sees half of it. Malformed
 requests also raise the error event (``ERR_MALFORMED`` with the request
-address). Until the scope engine is present, fences and every access whose
-semantic is not relaxed get an error beat without an event
-(``SCOPE_ENGINE = 0``). ``o_cu_req_ready`` is derived from registered state
-only, and it stays low in reset and until ``i_init_done`` has been seen.
+address). The tile sets ``SCOPE_ENGINE = 1``, so fences and accesses whose
+semantic is not relaxed go on to the scope engine. With ``SCOPE_ENGINE = 0``
+they would get an error beat without an event. ``o_cu_req_ready`` is derived
+from registered state only, and it stays low in reset and until
+``i_init_done`` has been seen. Checked requests then pass the scope engine,
+which forwards relaxed accesses in the same cycle with their warp's epoch.
 
 The pipeline in ``rl_l1_core`` has three stages.
 
@@ -148,19 +153,24 @@ one way, and each younger entry is blocked until the one ahead of it retires.
 A fill for a blocked MSHR goes into the one-line holding buffer and is written
 when the MSHR becomes unblocked. ``o_xrsp_ready`` drops only while the
 response register cannot move, which happens when a fill for a second blocked
-MSHR meets a busy holding buffer or when a non-fill beat loses the CU port.
+MSHR meets a busy holding buffer, when a non-fill beat loses the CU port, or
+while the last beat of a system-scope acquire waits for its generation
+advance.
 The holding buffer drains as soon as the older MSHR has replayed, which
 needs only the CU port, so fills never wait on the request path.
 
 Response port
 -------------
 
-The CU port has three sources in fixed order: the slot (fence completions
-later, error beats from the checker now), crossbar beats, and the line buffer
-with hit and replay data. The line buffer head takes the port ahead of
+The CU port has three sources in fixed order: the slot (fence completions of
+the scope engine and error beats of the checker), crossbar beats, and the line
+buffer with hit and replay data. The line buffer head takes the port ahead of
 crossbar beats after it has waited 8 cycles. A line buffer entry holds up to
 four sectors and is sent as one or two beats, half 0 first. ``o_cu_rsp`` is
-registered.
+registered, and beside it the port marks a store or atomic response as an
+acknowledgment with its epoch for the scope engine's counters. The engine can
+hold the last beat of a system-scope acquire in the response register while
+the generation advance runs.
 
 Requests that meet on one line
 ------------------------------
@@ -197,19 +207,19 @@ Flash invalidate
 ``i_flash_inval`` of ``rl_l1_core`` clears every valid bit and marks every
 pending sector of every MSHR stale in one cycle, including an MSHR allocated
 in that same cycle. Pending fills still return to their merged loads. The
-input is tied low in ``rl_l1`` until the scope engine drives it.
+scope engine drives it for device- and system-scope acquires.
 
-Scope engine insertion point
-----------------------------
+Scope engine
+------------
 
-``rl_scope`` will sit between ``rl_l1_check`` and ``rl_l1_core``. The core
-already has the inputs it needs: ``i_req_epoch``, carried into ``xid.epoch``
-of forwarded requests, ``i_flash_inval``, and the fixed-priority response slot
-(``i_slot_rsp_valid``, ``i_slot_rsp``), which is never refused. The engine
-watches ``o_cu_rsp`` to count store acknowledgments and uses
-``i_xreq_grant``, which the tile does not use yet. The checker then runs with
-``SCOPE_ENGINE = 1`` and the engine merges its fence completions with the
-checker's error beats on the slot.
+``rl_scope`` sits between ``rl_l1_check`` and ``rl_l1_core``. The core gives
+each forwarded store and atomic the epoch from ``i_req_epoch`` in
+``xid.epoch``, and it shows the engine what the engine needs to order loads:
+the CU request in P1 and in the park register, every request pushed into the
+crossbar queue with its bank, and for each load that leaves P1 whether it
+queued a request of its own or merged into an MSHR (with the MSHR index). The
+engine also watches ``i_xreq_grant``, the crossbar beat waiting for the CU
+port and the beats leaving on it. The scope engine note describes the rules.
 
 Timing
 ------
@@ -226,10 +236,12 @@ Verification
 ------------
 
 The unit testbench in ``dv/unit/l1`` runs the tile in Verilator under cocotb
-against a behavioural crossbar and L2 with random latency and random request
-backpressure per bank. The model applies stores and atomics in CU acceptance
-order, so every load must return the bytes the memory held when the tile
-accepted it. Run it with ``python3 dv/unit/l1/test_l1.py`` (``SIM_BUILD``
+against a behavioural crossbar and L2 with random latency. The crossbar model
+has a four-beat queue per bank, each bank takes a beat with a random
+probability, and a grant pulse follows every taken last beat. The model
+applies stores and atomics in CU acceptance order, so every load must return
+the bytes the memory held when the tile accepted it. The scope engine's tests
+(``test_scope.py``) run in the same build. Run it with ``python3 dv/unit/l1/test_l1.py`` (``SIM_BUILD``
 names the build folder, ``L1_SEED``, ``L1_COUNT`` and ``L1_TESTCASE`` select
 the random run).
 
@@ -249,14 +261,15 @@ the random run).
    * - ``test_error_fill``
      - Error fills are not installed and replays carry ``err``
    * - ``test_refused_requests``
-     - Every malformed case, fences and non-relaxed accesses
-   * - ``test_flash_invalidate``
-     - Flash clears valid bits and makes pending fills stale
+     - Every malformed case, and a fence and non-relaxed accesses served
+   * - ``test_acquire_clears_l1``
+     - Device acquire fences clear valid bits and make pending fills stale
    * - ``test_full_mshr_file``
      - 40 misses against 32 MSHRs
    * - ``test_hit_throughput``
      - At least 0.9 response beats a cycle for one- and four-sector hits
    * - ``test_random``
-     - Mixed traffic over two crowded sets, poisoned lines, flash pulses
+     - Mixed traffic over two crowded sets, poisoned lines, fences,
+       acquires and releases of every scope
    * - ``test_reset_in_traffic``
      - Reset with requests in flight, then new traffic

@@ -102,6 +102,10 @@ Knobs
        exact
    * - ``hold_reads(True)``
      - The DRAM models stop taking read addresses, so fetches stay in flight
+   * - ``hold_dram_reads(mask)``
+     - The latency stages of the DRAM ports in the mask take no read address,
+       on top of any random stalls, so the misses of their banks stay in
+       flight
    * - ``SCOPE_ENGINE_BUILT``, ``ATOMIC_UNIT_BUILT``
      - Module flags in ``rl_env.py``. While false, fences, non-relaxed
        accesses and atomics must get an error response
@@ -148,8 +152,9 @@ scoreboard. The tests in ``test_top.py`` are:
    * - ``test_malformed``
      - One request of every malformed kind in the Errors section, each
        answered with one error beat and without effect
-   * - ``test_scope_not_built``
-     - Fences and non-relaxed accesses of every scope
+   * - ``test_scoped_requests``
+     - Fences and non-relaxed accesses of every scope mixed with relaxed
+       loads, checked against the ordering rules
    * - ``test_atomic_not_built``
      - Every atomic operation and size
    * - ``test_reset_mshr_full``
@@ -302,6 +307,164 @@ by the cycles between the two reads, and it must be at least 0.9 atomics a
 cycle. The rise must match the atomics answered in the same cycles to within
 64, which allows for those in flight, and once the traffic has drained the
 counter must equal the number of atomics answered.
+
+Memory-ordering tests
+~~~~~~~~~~~~~~~~~~~~~
+
+``test_litmus.py`` checks the release and acquire rules of the interface
+specification at the CU ports, on top of the scoreboard. Its tests set the
+scoreboard's ``scope_built`` whatever ``SCOPE_ENGINE_BUILT`` says, so without
+the scope engine they fail on the first error response.
+
+The four litmus tests (message passing, store buffering, load buffering and
+IRIW) run eleven instances at a time for 220 rounds, about 2,400 instances a
+test. Each instance has its own lines and four warps on every CU, and it draws
+one variant from the test's list. Its threads run on one CU or on different
+CUs, its two locations lie in different banks, in one bank or in two sectors
+of one line, and its threads start after random delays. In about half of the
+instances another warp of a reading CU loads one of the locations into its L1
+at a random time. DRAM latency, AXI stalls, CU gaps and the traffic of four
+more warps per CU vary all the time. An outcome bit is 1 when a load returned
+the value stored in that round. The log shows, per variant, the forbidden
+outcomes and how often each outcome was seen, and a forbidden outcome fails
+the test.
+
+The forbidden outcomes come from the specification's rules. With all threads
+on one CU, the outcomes 10 of message passing, 00 of store buffering and 11
+of load buffering are forbidden for relaxed stores and any fences, because
+requests of one CU to a line reach the L2 in acceptance order and a load sees
+every earlier store of its CU to the line. One-CU variants have no
+store-release, which loads of other warps can pass. Across CUs an outcome is
+forbidden only when every thread orders its two accesses, and IRIW forbids
+1010 when both readers do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Accesses
+     - Ordered by
+   * - Store, store
+     - A store-release, or a release or acq_rel fence between them, of any
+       scope
+   * - Load, load
+     - A device or system load-acquire, acquire fence or acq_rel fence. A
+       workgroup load-acquire, a release fence or a workgroup acq_rel fence
+       when the second load is device or system scope
+   * - Load, store
+     - Any load-acquire or store-release, a release or acq_rel fence of any
+       scope, or a device or system acquire fence
+   * - Store, load
+     - A release or acq_rel fence when the load is device or system scope, or
+       a device or system acq_rel fence
+
+For example, a workgroup store-release of F on CU 0 with a workgroup
+load-acquire of F and then a workgroup load of X on CU 1 may return F new and
+X old, because a workgroup acquire does not clear CU 1's L1. A device-scope
+load of X in its place must return the new X.
+
+Most directed tests congest bank 0. The reads of DRAM port 0 are held, and CU 3
+sends 100 device-scope misses to the bank until its port has waited 40 cycles
+in a row. By then the bank's MSHRs and replay queue are full, and it takes no
+request from any CU. Three instances run at once on CUs 0 to 2 in a random
+order, and a few device loads of other warps are queued ahead of the request
+under test, so that a request sent later by another CU can reach the bank
+first. No CU queues more than four requests for bank 0, to keep its tile
+from stalling. The hold is released after a random 150 to 450 cycles (300 to
+500 for the store-release test).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_litmus_mp``, ``test_litmus_sb``, ``test_litmus_lb``,
+       ``test_litmus_iriw``
+     - The litmus tests above, 20, 14, 13 and 10 variants
+   * - ``test_dr03_fence_blocks_younger``
+     - Design-review finding 3. Stores wait at bank 0, then one or more
+       release fences of any scope or a workgroup acq_rel fence, with a
+       store-release between them in some instances, then a flag store. Every
+       fence answers after every older store, and a CU that acquires the flag
+       sees every older store
+   * - ``test_release_behind_full_bank_queue``
+     - A store-release waits behind stores stuck at bank 0 while three to eight
+       younger stores of its warp go to other banks, sometimes followed by a
+       second store-release. Every younger store is acknowledged before the
+       bank is released, and a CU that acquires the flag sees the stuck stores
+   * - ``test_lb_congested_older_load``
+     - Load buffering with the older load stuck in the loader's queue to bank
+       0, ordered by a store-release or a release or acq_rel fence. The other
+       CU polls the flag with an acquire and then stores the target, and the
+       older load must not return that store
+   * - ``test_lb_merged_load``
+     - Second-reading case R4 and the counterexample "Merged load rewinds the
+       load record". As above, and the loader's warp also loads P, which merges
+       into another warp's MSHR. P is in another line or the other sectors of
+       the target's line, and its fetch is either granted before the flood or
+       queued just ahead of the target load
+   * - ``test_mp_wg_device_chain``
+     - Second-reading case R1 and the counterexample "Workgroup-release chain".
+       Warp A stores data stuck at bank 0 and releases a flag at workgroup
+       scope, warp B of the same CU polls it with workgroup acquires and releases
+       a relay flag at device scope, and another CU, whose L1 holds the old
+       data, acquires the relay and must see the new data
+   * - ``test_mp_acquire_fence_older_load``
+     - The counterexample "Acquire fence with an older load still queued". A
+       workgroup flag load waits at bank 0, a device or system acquire fence
+       follows, and a workgroup data load after the fence must not return old
+       data when the flag load returned the new flag
+   * - ``test_acquire_during_fill``
+     - Two warps share a workgroup fetch of a sector while another CU stores to
+       it and a third warp acquires (a device load-acquire of the same sector,
+       or an acquire fence or a load-acquire of another line after the store
+       was acknowledged), with other warps streaming loads on the port. The
+       waiting loads are answered, and a later workgroup load sees the store.
+       At least 50 acquires must meet a fetch of old data still in flight
+   * - ``test_target_fence_latency``, ``test_dr04_fence_latency_with_pending_load``
+     - The fence latency target below, and design-review finding 4 with an
+       older load missing to DRAM at 200 cycles in every trial
+
+The fence latency target is measured with every response port at least 75%
+busy with loads of other warps. In each trial a warp sends one to four stores,
+in 30% of the trials after one or two loads (every trial in the finding 4
+test), and then a device release fence. The figure is the cycle of the fence's
+response minus the cycle of the last older store acknowledgment, and the worst
+of at least 500 trials must be at most four cycles. A trial is not counted
+when its stores were all acknowledged before the fence was accepted, or when
+one of its loads might still be queued for its bank, which is the
+specification's one exception. Each trial load goes to a line nobody else
+uses and misses the L2, so a load is known to have been taken by its bank when
+it has answered or its line has been read from DRAM by the cycle of the last
+acknowledgment. The figure and the counts are printed in the test log, because
+the runner's target table takes lower limits only.
+
+Test plan
+~~~~~~~~~
+
+These tests wait for the system-scope unit and the host window. They cover
+cases R2, R3 and R6 of the design review (Cases from a second reading of the
+plan).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it will do
+   * - ``test_system_acquire_refill_race``
+     - The host rewrites a window line that the L2 holds at the current
+       generation. While one warp's system acquire fence waits for the
+       advance, another warp of the CU loads the line at workgroup scope. The
+       first warp's workgroup load after the fence must return the host's data
+   * - ``test_generation_wrap_late_fill``
+     - A host fetch is held while system acquires advance the generation and a
+       sweep passes its set, so the fill installs a retired generation. Further
+       acquires wrap the counter to that value while atomics keep the banks
+       busy, and a load of the line must miss and return the host's data
+   * - ``test_window_disable_under_traffic``
+     - Warps on several CUs poll host flags with system acquires while
+       ``WIN_CTRL`` is written to 0. The write must complete once the
+       outstanding window transactions finish, and ``ERR_STATUS`` must then be
+       readable
 
 Running
 ~~~~~~~

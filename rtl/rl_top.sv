@@ -128,6 +128,8 @@ module rl_top
   output logic o_irq
 );
 
+  localparam int unsigned RELEASE_WAIT_W = 16;
+
   // Tile to crossbar
   logic [N_CU-1:0]                    tile_xreq_valid;
   logic [N_CU-1:0][BANK_W-1:0]        tile_xreq_bank;
@@ -170,8 +172,16 @@ module rl_top
   err_evt_t [N_CU-1:0]                tile_err;
   logic [N_BANK-1:0]                  bank_err_valid;
   err_evt_t [N_BANK-1:0]              bank_err;
+  logic [N_CU-1:0]                    tile_sys_acq_req;
+  logic [N_CU-1:0]                    tile_sys_acq_done;
+  logic [N_CU-1:0]                    tile_release_valid;
+  logic [N_CU-1:0][RELEASE_WAIT_W-1:0] tile_release_wait;
 
   assign init_done = &bank_init_done;
+
+  // A generation advance completes at once until the system-scope unit
+  // answers it
+  assign tile_sys_acq_done = tile_sys_acq_req;
 
   // L1 tiles
   for (genvar cu = 0; cu < N_CU; cu++) begin : g_tile
@@ -193,26 +203,31 @@ module rl_top
     assign req.data        = i_cu_req_data[cu];
 
     rl_l1 #(
-      .CU(cu)
+      .CU            (cu),
+      .RELEASE_WAIT_W(RELEASE_WAIT_W)
     ) u_l1 (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_init_done   (init_done),
-      .i_cu_req_valid(i_cu_req_valid[cu]),
-      .o_cu_req_ready(o_cu_req_ready[cu]),
-      .i_cu_req      (req),
-      .o_cu_rsp_valid(o_cu_rsp_valid[cu]),
-      .o_cu_rsp      (rsp),
-      .o_xreq_valid  (tile_xreq_valid[cu]),
-      .o_xreq_bank   (tile_xreq_bank[cu]),
-      .o_xreq        (tile_xreq[cu]),
-      .i_xreq_ready  (tile_xreq_ready[cu]),
-      .i_xreq_grant  (tile_xreq_grant[cu]),
-      .i_xrsp_valid  (tile_xrsp_valid[cu]),
-      .o_xrsp_ready  (tile_xrsp_ready[cu]),
-      .i_xrsp        (tile_xrsp[cu]),
-      .o_err_valid   (tile_err_valid[cu]),
-      .o_err         (tile_err[cu])
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_init_done    (init_done),
+      .i_cu_req_valid (i_cu_req_valid[cu]),
+      .o_cu_req_ready (o_cu_req_ready[cu]),
+      .i_cu_req       (req),
+      .o_cu_rsp_valid (o_cu_rsp_valid[cu]),
+      .o_cu_rsp       (rsp),
+      .o_xreq_valid   (tile_xreq_valid[cu]),
+      .o_xreq_bank    (tile_xreq_bank[cu]),
+      .o_xreq         (tile_xreq[cu]),
+      .i_xreq_ready   (tile_xreq_ready[cu]),
+      .i_xreq_grant   (tile_xreq_grant[cu]),
+      .i_xrsp_valid   (tile_xrsp_valid[cu]),
+      .o_xrsp_ready   (tile_xrsp_ready[cu]),
+      .i_xrsp         (tile_xrsp[cu]),
+      .o_sys_acq_req  (tile_sys_acq_req[cu]),
+      .i_sys_acq_done (tile_sys_acq_done[cu]),
+      .o_release_valid(tile_release_valid[cu]),
+      .o_release_wait (tile_release_wait[cu]),
+      .o_err_valid    (tile_err_valid[cu]),
+      .o_err          (tile_err[cu])
     );
 
     assign o_cu_rsp_warp[cu] = rsp.warp;
@@ -401,7 +416,9 @@ module rl_top
   assign dram_r_beat = i_dram_rvalid & o_dram_rready;
   assign dram_w_beat = o_dram_wvalid & i_dram_wready;
 
-  rl_csr u_csr (
+  rl_csr #(
+    .RELEASE_WAIT_W(RELEASE_WAIT_W)
+  ) u_csr (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_apb_psel      (i_apb_psel),
@@ -432,8 +449,8 @@ module rl_top
     .i_dram_r_beat   (dram_r_beat),
     .i_dram_w_beat   (dram_w_beat),
     .i_atomic_done   ('0),
-    .i_release_valid ('0),
-    .i_release_wait  ('0)
+    .i_release_valid (tile_release_valid),
+    .i_release_wait  (tile_release_wait)
   );
 
 endmodule

@@ -47,7 +47,7 @@ AXI_INCR = 1
 AXI_SIZE_32B = 5
 
 # Scope engine and atomic unit presence
-SCOPE_ENGINE_BUILT = False
+SCOPE_ENGINE_BUILT = True
 ATOMIC_UNIT_BUILT = False
 
 
@@ -485,6 +485,7 @@ class Env:
         dut.rst_n.value = 0
         dut.mem_latency.value = 0
         self.hold_task = None
+        self.read_hold_ports = 0
         self._set_holds(0, 0, 0)
         for name in ("dram0", "dram1", "host"):
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
@@ -590,7 +591,7 @@ class Env:
             self._set_holds(0, 0, 0)
 
     def _set_holds(self, ar, aw, w):
-        self.dut.ar_hold.value = ar
+        self.dut.ar_hold.value = ar | self.read_hold_ports
         self.dut.aw_hold.value = aw
         self.dut.w_hold.value = w
 
@@ -611,6 +612,13 @@ class Env:
                     yield True
             else:
                 yield False
+
+    def hold_dram_reads(self, ports):
+        """Hold the read addresses of the DRAM ports in the bit mask at the latency stages, on top of
+        any random stalls. The misses of their banks stay in flight and fill the banks."""
+        self.read_hold_ports = ports
+        if self.hold_task is None:
+            self.dut.ar_hold.value = ports
 
     def hold_reads(self, hold):
         """Stop the DRAM models from taking read addresses, so fetches stay in flight."""

@@ -562,9 +562,9 @@ class MemoryModel:
 
     # Candidates
 
-    def _scan(self, log, cu, accept, bound, limit, floor, want):
-        """Candidate writes of a read of the sector by CU cu, accepted at accept, whose
-        must-see bound is bound, for data presented at cycle limit."""
+    def _scan(self, log, cu, accept, bound, limit, floor, want, warp=None):
+        """Candidate writes of a read of the sector by CU cu (warp warp), accepted at accept,
+        whose must-see bound is bound, for data presented at cycle limit."""
         cands = []
         groups = []
         for writer, entries in log.by_cu.items():
@@ -573,18 +573,36 @@ class MemoryModel:
             own = writer == cu
             top = bisect_left(entries, accept if own else limit, key=_ACCEPT)
             open_lanes = want
+            warp_lanes = {}
             for index in range(top - 1, -1, -1):
                 entry = entries[index]
+                write = entry.write
+                respond = write.respond
+                seen = respond is not None and respond < bound
+                if write.release:
+                    # Other warps of a CU can pass a release write that its tile still
+                    # holds, so only the same warp's younger writes are known to follow
+                    # it, and only its own warp must see it before it responds
+                    lanes = entry.lanes & want & ~warp_lanes.get(write.warp, 0)
+                    if not lanes:
+                        continue
+                    cands.append((entry, lanes))
+                    if (own and write.warp == warp) or seen or write.uid in floor:
+                        groups.append((lanes, entry.accept))
+                        open_lanes &= ~entry.lanes
+                        warp_lanes[write.warp] = warp_lanes.get(write.warp, 0) | entry.lanes
+                    continue
+                must_see = own or seen or write.uid in floor
+                if must_see:
+                    warp_lanes[write.warp] = warp_lanes.get(write.warp, 0) | entry.lanes
                 lanes = entry.lanes & open_lanes
                 if not lanes:
                     continue
                 cands.append((entry, lanes))
-                write = entry.write
-                respond = write.respond
-                if own or (respond is not None and respond < bound) or write.uid in floor:
+                if must_see:
                     groups.append((lanes, entry.accept))
                     open_lanes &= ~entry.lanes
-                    if not open_lanes:
+                    if not open_lanes and not log.releases:
                         break
         covered = 0
         for lanes, _ in groups:
@@ -648,10 +666,10 @@ class MemoryModel:
         if whole and self._wait_for_unanswered(access, log, cycle, observed, want, what):
             return None
         if region is None:
-            scan = self._scan(log, access.cu, access.accept, bound, cycle, access.floor, want)
+            scan = self._scan(log, access.cu, access.accept, bound, cycle, access.floor, want, access.warp)
             matched, pending = scan.match(observed, want)
         else:
-            scan = self._scan(log, access.cu, access.accept, bound, bound, access.floor, want)
+            scan = self._scan(log, access.cu, access.accept, bound, bound, access.floor, want, access.warp)
             matched, pending = scan.match(observed, want)
             more, waiting = region.match(observed, want, scan.unknown)
             matched |= more
@@ -659,7 +677,7 @@ class MemoryModel:
         bad = want & ~matched
         if bad & ~pending:
             if region is not None:
-                scan = self._scan(log, access.cu, access.accept, bound, cycle, access.floor, want)
+                scan = self._scan(log, access.cu, access.accept, bound, cycle, access.floor, want, access.warp)
             lane = first_lane(bad & ~pending)
             allowed = sorted(value for value in scan.allowed(lane) if value is not None)
             shown = ", ".join(f"{value:#04x}" for value in allowed[:16])
@@ -938,7 +956,7 @@ class MemoryModel:
                 bound = accept
             floor = self.floors.get((cu, req.warp), frozenset())
         lane = byte_addr - base
-        scan = self._scan(log, cu, accept, bound, limit, floor, 0xFF << (8 * lane))
+        scan = self._scan(log, cu, accept, bound, limit, floor, 0xFF << (8 * lane), req.warp)
         return scan.allowed(lane)
 
 

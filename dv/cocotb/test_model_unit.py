@@ -169,6 +169,45 @@ def test_stale_read_after_own_store_rejected():
         trace.load_rsp(20, 0, ld, {5: 0x00})
 
 
+def test_parked_store_release_passed_by_other_warp():
+    """Another warp of the CU can pass a store-release the tile still holds."""
+    trace = Trace()
+    st = store(1, 1, {5: 0xAA}, scope=Scope.DEVICE, sem=Sem.RELEASE)
+    trace.accept(10, 0, st)
+    ld = load(2, 1)
+    trace.accept(12, 0, ld)
+    trace.load_rsp(20, 0, ld, {5: 0x00})
+    trace.beat(30, 0, st)
+    trace.sb.final_check()
+
+
+def test_parked_store_release_seen_by_own_warp():
+    """The warp's own younger load waits behind its parked store-release."""
+    trace = Trace()
+    st = store(1, 1, {5: 0xAA}, scope=Scope.DEVICE, sem=Sem.RELEASE)
+    trace.accept(10, 0, st)
+    ld = load(1, 2)
+    trace.accept(12, 0, ld)
+    with pytest.raises(AssertionError, match="cu 0 warp 1 tag 2 load: byte 0x4005 read 0x00"):
+        trace.load_rsp(20, 0, ld, {5: 0x00})
+
+
+def test_store_passing_parked_release_may_be_overwritten():
+    """A store of another warp that passed a parked store-release can be performed
+    before it, so a later reader may see the release's value."""
+    trace = Trace()
+    rel = store(1, 1, {5: 0x73}, scope=Scope.DEVICE, sem=Sem.RELEASE)
+    trace.accept(10, 0, rel)
+    st = store(2, 1, {5: 0xAC})
+    trace.accept(12, 0, st)
+    trace.beat(20, 0, st)
+    trace.beat(30, 0, rel)
+    ld = load(3, 1, scope=Scope.DEVICE)
+    trace.accept(40, 0, ld)
+    trace.load_rsp(50, 0, ld, {5: 0x73})
+    trace.sb.final_check()
+
+
 def test_load_then_store_of_same_cu():
     trace = Trace()
     ld = load(2, 1)

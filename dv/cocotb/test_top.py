@@ -491,7 +491,7 @@ async def test_malformed(dut):
 
 
 @cocotb.test()
-async def test_scope_not_built(dut):
+async def test_scoped_requests(dut):
     env = await setup(dut, 20, latency=10)
     rng = env.rng
     lines = lines_from(0xB000, 4)

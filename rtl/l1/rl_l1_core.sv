@@ -24,6 +24,30 @@ module rl_l1_core
 
     output logic    o_cu_rsp_valid,
     output cu_rsp_t o_cu_rsp,
+    output logic    o_cu_rsp_ack,
+    output logic    o_cu_rsp_epoch,
+
+    // Pipeline view for the scope engine
+    output logic                 o_p1_busy,
+    output logic [   WARP_W-1:0] o_p1_warp,
+    output logic                 o_wait_busy,
+    output logic [   WARP_W-1:0] o_wait_warp,
+    output logic                 o_push,
+    output logic [   BANK_W-1:0] o_push_bank,
+    output logic                 o_load_queued,
+    output logic                 o_load_merged,
+    output logic [   WARP_W-1:0] o_load_warp,
+    output logic                 o_alloc,
+    output logic [L1_MSHR_W-1:0] o_alloc_idx,
+    output logic [L1_MSHR_W-1:0] o_merge_idx,
+
+    // Crossbar beat waiting for the CU port
+    output logic              o_beat_valid,
+    output logic [WARP_W-1:0] o_beat_warp,
+    output logic [ TAG_W-1:0] o_beat_tag,
+    output logic              o_beat_last,
+    output logic              o_beat_take,
+    input  logic              i_beat_hold,
 
     // Crossbar
     output logic               o_xreq_valid,
@@ -178,6 +202,8 @@ module rl_l1_core
   logic     [ N_SECTOR-1:0][SECTOR_W-1:0]               wr_data;
   logic                                                 xrsp_rsp_valid;
   cu_rsp_t                                              xrsp_rsp;
+  logic                                                 xrsp_rsp_ack;
+  logic                                                 xrsp_rsp_epoch;
   logic                                                 xrsp_rsp_take;
 
   // Victim among the ways no MSHR holds, tree pseudo-LRU otherwise
@@ -436,6 +462,7 @@ module rl_l1_core
       .o_look_merge   (look_merge),
       .o_look_full    (look_full),
       .o_look_reserved(reserved),
+      .o_look_idx     (o_merge_idx),
       .o_free         (mshr_free),
       .o_free_idx     (mshr_free_idx),
       .i_alloc        (do_alloc),
@@ -575,6 +602,8 @@ module rl_l1_core
       .i_mshr_stale  (mshr_stale),
       .o_rsp_valid   (xrsp_rsp_valid),
       .o_rsp         (xrsp_rsp),
+      .o_rsp_ack     (xrsp_rsp_ack),
+      .o_rsp_epoch   (xrsp_rsp_epoch),
       .i_rsp_take    (xrsp_rsp_take),
       .o_wr_valid    (wr_valid),
       .o_wr_mshr     (wr_mshr),
@@ -596,6 +625,9 @@ module rl_l1_core
       .i_slot        (i_slot_rsp),
       .i_xrsp_valid  (xrsp_rsp_valid),
       .i_xrsp        (xrsp_rsp),
+      .i_xrsp_ack    (xrsp_rsp_ack),
+      .i_xrsp_epoch  (xrsp_rsp_epoch),
+      .i_xrsp_hold   (i_beat_hold),
       .o_xrsp_take   (xrsp_rsp_take),
       .i_push        (p2_valid_r),
       .i_push_warp   (p2_warp_r),
@@ -605,8 +637,28 @@ module rl_l1_core
       .i_push_data   (ram_rdata),
       .o_count       (rsp_count),
       .o_cu_rsp_valid(o_cu_rsp_valid),
-      .o_cu_rsp      (o_cu_rsp)
+      .o_cu_rsp      (o_cu_rsp),
+      .o_cu_rsp_ack  (o_cu_rsp_ack),
+      .o_cu_rsp_epoch(o_cu_rsp_epoch)
   );
+
+  // Pipeline view for the scope engine
+  assign o_p1_busy     = p1_valid_r && !p1_replay_r;
+  assign o_p1_warp     = p1_req_r.hdr.warp;
+  assign o_wait_busy   = park_valid_r;
+  assign o_wait_warp   = park_r.hdr.warp;
+  assign o_push        = xq_push && xq_req.last;
+  assign o_push_bank   = xq_bank;
+  assign o_load_queued = do_alloc || (do_inval && p1_req_r.hdr.op == OP_LOAD);
+  assign o_load_merged = do_merge;
+  assign o_load_warp   = p1_req_r.hdr.warp;
+  assign o_alloc       = do_alloc;
+  assign o_alloc_idx   = mshr_free_idx;
+  assign o_beat_valid  = xrsp_rsp_valid;
+  assign o_beat_warp   = xrsp_rsp.warp;
+  assign o_beat_tag    = xrsp_rsp.tag;
+  assign o_beat_last   = xrsp_rsp.last;
+  assign o_beat_take   = xrsp_rsp_take;
 
 `ifndef SYNTHESIS
   a_xreq_hold :

@@ -30,6 +30,8 @@ module rl_l1_fill
     // Beats for the CU port
     output logic    o_rsp_valid,
     output cu_rsp_t o_rsp,
+    output logic    o_rsp_ack,
+    output logic    o_rsp_epoch,
     input  logic    i_rsp_take,
 
     // Array write
@@ -45,7 +47,7 @@ module rl_l1_fill
 
   // Response register
   logic                                x1_valid_r;
-  // The opcode and destination of a response are not needed past the crossbar
+  // The destination of a response is not needed past the crossbar
   /* verilator lint_off UNUSEDSIGNAL */
   xrsp_t                               x1_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -107,6 +109,8 @@ module rl_l1_fill
   assign o_rsp.err = x1_r.err;
   assign o_rsp.last = x1_r.last;
   assign o_rsp.data = x1_r.data;
+  assign o_rsp_ack = (x1_r.op == OP_STORE) || (x1_r.op == OP_ATOMIC);
+  assign o_rsp_epoch = x1_r.id.epoch;
 
   // Holding buffer drains once its MSHR is at the head of its chain
   assign drain = hold_valid_r && !i_mshr_blocked[hold_idx_r] && !x1_direct;

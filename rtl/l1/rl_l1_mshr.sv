@@ -18,6 +18,7 @@ module rl_l1_mshr
     output logic                 o_look_merge,
     output logic                 o_look_full,
     output logic [  L1_WAYS-1:0] o_look_reserved,
+    output logic [L1_MSHR_W-1:0] o_look_idx,
     output logic                 o_free,
     output logic [L1_MSHR_W-1:0] o_free_idx,
 
@@ -134,6 +135,7 @@ module rl_l1_mshr
     o_look_busy  = |match;
     o_look_merge = |room;
     o_look_full  = (|usable) && !(|room);
+    o_look_idx   = merge_idx;
     o_free       = !(&active_r);
     o_free_idx   = first_of(~active_r);
   end

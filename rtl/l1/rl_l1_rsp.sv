@@ -17,9 +17,12 @@ module rl_l1_rsp
     input logic    i_slot_valid,
     input cu_rsp_t i_slot,
 
-    // Crossbar beats
+    // Crossbar beats, held back by the scope engine during an advance
     input  logic    i_xrsp_valid,
     input  cu_rsp_t i_xrsp,
+    input  logic    i_xrsp_ack,
+    input  logic    i_xrsp_epoch,
+    input  logic    i_xrsp_hold,
     output logic    o_xrsp_take,
 
     // Hit and replay lines from the array
@@ -32,7 +35,9 @@ module rl_l1_rsp
     output logic [   CNT_W-1:0]               o_count,
 
     output logic    o_cu_rsp_valid,
-    output cu_rsp_t o_cu_rsp
+    output cu_rsp_t o_cu_rsp,
+    output logic    o_cu_rsp_ack,
+    output logic    o_cu_rsp_epoch
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -65,8 +70,11 @@ module rl_l1_rsp
   logic                   grant_line;
   logic                   pop;
 
+  logic                   xrsp_ready;
   logic                   rsp_valid_r;
   cu_rsp_t                rsp_r;
+  logic                   rsp_ack_r;
+  logic                   rsp_epoch_r;
 
   always_comb begin
     line_valid    = (count_r != '0);
@@ -86,9 +94,10 @@ module rl_l1_rsp
   // Port arbitration
   always_comb begin
     aged       = (wait_r == AGE_W'(AGE_LIMIT));
+    xrsp_ready = i_xrsp_valid && !i_xrsp_hold;
     grant_slot = i_slot_valid;
-    grant_line = !i_slot_valid && line_valid && (aged || !i_xrsp_valid);
-    grant_xrsp = !i_slot_valid && i_xrsp_valid && !(line_valid && aged);
+    grant_line = !i_slot_valid && line_valid && (aged || !xrsp_ready);
+    grant_xrsp = !i_slot_valid && xrsp_ready && !(line_valid && aged);
     pop        = grant_line && head_last;
   end
 
@@ -133,8 +142,10 @@ module rl_l1_rsp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_valid_r <= 1'b0;
+      rsp_ack_r   <= 1'b0;
     end else begin
       rsp_valid_r <= grant_slot || grant_xrsp || grant_line;
+      rsp_ack_r   <= grant_xrsp && i_xrsp_ack;
     end
   end
 
@@ -142,7 +153,8 @@ module rl_l1_rsp
     if (grant_slot) begin
       rsp_r <= i_slot;
     end else if (grant_xrsp) begin
-      rsp_r <= i_xrsp;
+      rsp_r       <= i_xrsp;
+      rsp_epoch_r <= i_xrsp_epoch;
     end else if (grant_line) begin
       rsp_r <= head_rsp;
     end
@@ -150,6 +162,8 @@ module rl_l1_rsp
 
   assign o_cu_rsp_valid = rsp_valid_r;
   assign o_cu_rsp       = rsp_r;
+  assign o_cu_rsp_ack   = rsp_ack_r;
+  assign o_cu_rsp_epoch = rsp_epoch_r;
   assign o_count        = count_r;
 
 `ifndef SYNTHESIS
@@ -169,7 +183,7 @@ module rl_l1_rsp
 
   a_work_conserving :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_slot_valid || i_xrsp_valid || line_valid) |-> (grant_slot || grant_xrsp || grant_line))
+    (i_slot_valid || xrsp_ready || line_valid) |-> (grant_slot || grant_xrsp || grant_line))
   else $error("rl_l1_rsp: port idle while a source waits");
 `endif
 

@@ -5,7 +5,6 @@ module tb_l1
     input logic i_clk,
     input logic i_rst_n,
     input logic i_init_done,
-    input logic i_flash_inval,
 
     input  logic                  i_cu_req_valid,
     output logic                  o_cu_req_ready,
@@ -50,6 +49,7 @@ module tb_l1
     output logic [BEAT_BYTES-1:0] o_xreq_be,
     output logic [    BEAT_W-1:0] o_xreq_data,
     input  logic [    N_BANK-1:0] i_xreq_ready,
+    input  logic [    N_BANK-1:0] i_xreq_grant,
 
     input  logic                 i_xrsp_valid,
     output logic                 o_xrsp_ready,
@@ -57,6 +57,7 @@ module tb_l1
     input  logic [    TAG_W-1:0] i_xrsp_tag,
     input  logic                 i_xrsp_fill,
     input  logic [L1_MSHR_W-1:0] i_xrsp_mshr,
+    input  logic                 i_xrsp_epoch,
     input  logic [          2:0] i_xrsp_op,
     input  logic                 i_xrsp_half,
     input  logic                 i_xrsp_err,
@@ -67,7 +68,13 @@ module tb_l1
     output logic [        2:0] o_err_cause,
     output logic [PADDR_W-1:0] o_err_addr,
 
-    output logic o_hold_busy
+    output logic        o_sys_acq_req,
+    input  logic        i_sys_acq_done,
+    output logic        o_release_valid,
+    output logic [15:0] o_release_wait,
+
+    output logic o_hold_busy,
+    output logic o_flash
 );
 
   cu_req_t  req;
@@ -94,7 +101,7 @@ module tb_l1
   assign xrsp.id.tag     = i_xrsp_tag;
   assign xrsp.id.fill    = i_xrsp_fill;
   assign xrsp.id.mshr    = i_xrsp_mshr;
-  assign xrsp.id.epoch   = 1'b0;
+  assign xrsp.id.epoch   = i_xrsp_epoch;
   assign xrsp.op         = i_xrsp_op;
   assign xrsp.dst        = '0;
   assign xrsp.half       = i_xrsp_half;
@@ -105,30 +112,40 @@ module tb_l1
   rl_l1 #(
       .CU(0)
   ) u_l1 (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_init_done   (i_init_done),
-      .i_cu_req_valid(i_cu_req_valid),
-      .o_cu_req_ready(o_cu_req_ready),
-      .i_cu_req      (req),
-      .o_cu_rsp_valid(o_cu_rsp_valid),
-      .o_cu_rsp      (rsp),
-      .o_xreq_valid  (o_xreq_valid),
-      .o_xreq_bank   (o_xreq_bank),
-      .o_xreq        (xreq),
-      .i_xreq_ready  (i_xreq_ready),
-      .i_xreq_grant  ('0),
-      .i_xrsp_valid  (i_xrsp_valid),
-      .o_xrsp_ready  (o_xrsp_ready),
-      .i_xrsp        (xrsp),
-      .o_err_valid   (o_err_valid),
-      .o_err         (err)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_init_done    (i_init_done),
+      .i_cu_req_valid (i_cu_req_valid),
+      .o_cu_req_ready (o_cu_req_ready),
+      .i_cu_req       (req),
+      .o_cu_rsp_valid (o_cu_rsp_valid),
+      .o_cu_rsp       (rsp),
+      .o_xreq_valid   (o_xreq_valid),
+      .o_xreq_bank    (o_xreq_bank),
+      .o_xreq         (xreq),
+      .i_xreq_ready   (i_xreq_ready),
+      .i_xreq_grant   (i_xreq_grant),
+      .i_xrsp_valid   (i_xrsp_valid),
+      .o_xrsp_ready   (o_xrsp_ready),
+      .i_xrsp         (xrsp),
+      .o_sys_acq_req  (o_sys_acq_req),
+      .i_sys_acq_done (i_sys_acq_done),
+      .o_release_valid(o_release_valid),
+      .o_release_wait (o_release_wait),
+      .o_err_valid    (o_err_valid),
+      .o_err          (err)
   );
 
-  // The tile ties its flash invalidate low until rl_scope drives it
-  always @(i_flash_inval) force u_l1.flash_inval = i_flash_inval;
+  // Internal state the tests observe. The L1 clear is registered because it
+  // can follow the advance done input within the same cycle.
+  logic flash_r;
+
+  always_ff @(posedge i_clk) begin
+    flash_r <= i_rst_n && u_l1.flash_inval;
+  end
 
   assign o_hold_busy    = u_l1.u_core.u_fill.hold_valid_r;
+  assign o_flash        = flash_r;
 
   assign o_cu_rsp_warp  = rsp.warp;
   assign o_cu_rsp_tag   = rsp.tag;

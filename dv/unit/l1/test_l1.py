@@ -1,12 +1,13 @@
 """Unit tests for the L1 tile against a behavioural crossbar and L2.
 
 The model applies every store and atomic in CU acceptance order, so each load
-must return the bytes the memory held when the tile accepted it.
+must return the bytes the memory held when the tile accepted it. Releases and
+acquires are checked against the scope rules as they complete.
 """
 
 import os
 import random
-from collections import deque
+from collections import defaultdict, deque
 from pathlib import Path
 
 import cocotb
@@ -20,6 +21,9 @@ AOP_ADD, AOP_XCHG = 0, 8
 ERR_MALFORMED = 1
 N_WARP = 48
 N_BANK = 4
+XREQ_DEPTH = 4
+RELEASE_SEMS = (SEM_RELEASE, SEM_ACQ_REL)
+ACQUIRE_SEMS = (SEM_ACQUIRE, SEM_ACQ_REL)
 
 
 def bank_of(laddr):
@@ -97,51 +101,93 @@ class Request:
         self.beats = beats or [(0, 1, 0, 0)]
         self.kind = kind
         self.addr = line_addr(laddr) if cause_addr is None else cause_addr
+        # Scope bookkeeping: acceptance order, epoch and the cycles of each step
+        self.seq = None
+        self.accepted = None
+        self.epoch = None
+        self.sent = None
+        self.taken = None
+        self.done = None
+        self.ordered = None
+
+    @property
+    def release(self):
+        return self.kind == "ok" and self.op != OP_LOAD and self.sem in RELEASE_SEMS
+
+    @property
+    def far_acquire(self):
+        return (self.kind == "ok" and self.op != OP_STORE and self.sem in ACQUIRE_SEMS
+                and self.scope != SCOPE_WG)
+
+    @property
+    def blocking(self):
+        """The CU contract: nothing more from the warp until this response."""
+        return self.op == OP_FENCE or (self.op != OP_STORE and self.sem in ACQUIRE_SEMS)
 
 
 class Env:
-    def __init__(self, dut, seed=1, latency=(4, 30), xreq_ready_prob=0.9, gap_prob=0.1):
+    def __init__(self, dut, seed=1, latency=(4, 30), take_prob=0.9, gap_prob=0.1, sys_delay=0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.mem = Memory()
         self.shadow = Memory()
         self.latency = latency
-        self.xreq_ready_prob = xreq_ready_prob
+        self.take_prob = take_prob
         self.gap_prob = gap_prob
         self.poison = set()
         self.cu_queue = deque()
+        self.current = None
         self.cu_beat = 0
         self.presenting = False
         self.expect = {}
         self.err_events = deque()
+        self.voq = [deque() for _ in range(N_BANK)]
+        self.bank_beats = [[] for _ in range(N_BANK)]
+        self.bank_allow = {}
+        self.grant_mask = 0
+        self.head_new = True
         self.bank_queues = [deque() for _ in range(N_BANK)]
         self.bank_time = [0] * N_BANK
         self.rsp_current = None
-        self.xreq_beats = []
+        self.xreq_beats = 0
         self.cycle = 0
         self.fills = []
+        self.sent_log = []
         self.responses = 0
-        self.flash_at = set()
         self.hold_cycles = 0
         self.stall_cycles = 0
-        self.max_outstanding_fills = 0
         self.errors = []
+        # Scope model
+        self.seq = 0
+        self.live = {}
+        self.history = defaultdict(list)
+        self.ordering_points = defaultdict(list)
+        self.epoch = [0] * N_WARP
+        self.blocked = {}
+        self.sys_delay = sys_delay
+        self.sys_wait = 0
+        self.sys_events = []
+        self.flash_cycles = []
+        self.release_wait_max = 0
 
     # Stimulus
-    def free_key(self):
+    def free_key(self, warp=None):
         while True:
-            key = (self.rng.randrange(N_WARP), self.rng.randrange(256))
-            if key not in self.expect and all((r.warp, r.tag) != key for r in self.cu_queue):
+            key = (self.rng.randrange(N_WARP) if warp is None else warp, self.rng.randrange(256))
+            queued = any((r.warp, r.tag) == key for r in self.cu_queue)
+            current = self.current is not None and (self.current.warp, self.current.tag) == key
+            if key not in self.expect and not queued and not current:
                 return key
 
     def send(self, req):
         self.cu_queue.append(req)
+        return req
 
-    def load(self, laddr, sectors, scope=SCOPE_WG, key=None):
+    def load(self, laddr, sectors, scope=SCOPE_WG, key=None, sem=SEM_RELAXED):
         warp, tag = key or self.free_key()
-        self.send(Request(warp, tag, OP_LOAD, laddr, sectors, scope=scope))
+        return self.send(Request(warp, tag, OP_LOAD, laddr, sectors, scope=scope, sem=sem))
 
-    def store(self, laddr, sectors, fill_be=None, sem=SEM_RELAXED, key=None):
+    def store(self, laddr, sectors, fill_be=None, sem=SEM_RELAXED, key=None, scope=SCOPE_WG):
         warp, tag = key or self.free_key()
         beats = []
         halves = halves_of(sectors)
@@ -153,21 +199,33 @@ class Env:
             be = lanes if fill_be is None else fill_be & lanes
             data = self.rng.getrandbits(512)
             beats.append((half, int(index == len(halves) - 1), be, data))
-        kind = "ok" if sem == SEM_RELAXED else "refused"
-        self.send(Request(warp, tag, OP_STORE, laddr, sectors, sem=sem, beats=beats, kind=kind))
+        return self.send(Request(warp, tag, OP_STORE, laddr, sectors, scope=scope, sem=sem,
+                                 beats=beats))
 
-    def atomic(self, laddr, sector, word, aop=AOP_ADD, asize=0, key=None):
+    def atomic(self, laddr, sector, word, aop=AOP_ADD, asize=0, key=None, sem=SEM_RELAXED,
+               scope=SCOPE_WG):
         warp, tag = key or self.free_key()
         width = 8 if asize else 4
         half = sector >> 1
         offset = 32 * (sector & 1) + width * word
         be = ((1 << width) - 1) << offset
         data = self.rng.getrandbits(512)
-        self.send(Request(warp, tag, OP_ATOMIC, laddr, 1 << sector, aop=aop, asize=asize,
-                          beats=[(half, 1, be, data)]))
+        return self.send(Request(warp, tag, OP_ATOMIC, laddr, 1 << sector, aop=aop, asize=asize,
+                                 scope=scope, sem=sem, beats=[(half, 1, be, data)]))
+
+    def fence(self, sem, scope=SCOPE_DEVICE, key=None):
+        warp, tag = key or self.free_key()
+        return self.send(Request(warp, tag, OP_FENCE, 0, 0, scope=scope, sem=sem))
+
+    def hold_bank(self, bank, allow=0):
+        """Let the bank take only `allow` more requests from this tile."""
+        self.bank_allow[bank] = allow
+
+    def free_bank(self, bank):
+        self.bank_allow.pop(bank, None)
 
     # Cycle loop
-    async def run(self, cycles=None, until_idle=True, limit=200000):
+    async def run(self, cycles=None, until_idle=True, limit=200000, until=None):
         start = self.cycle
         while True:
             await FallingEdge(self.dut.i_clk)
@@ -176,34 +234,48 @@ class Env:
                 raise AssertionError("; ".join(self.errors[:5]))
             if cycles is not None and self.cycle - start >= cycles:
                 return
-            if until_idle and cycles is None and self.idle():
+            if until is not None and until():
+                return
+            if until_idle and cycles is None and until is None and self.idle():
                 return
             if self.cycle - start > limit:
                 raise AssertionError(f"no progress, {len(self.expect)} requests outstanding")
 
     def idle(self):
-        return (not self.cu_queue and not self.expect and not any(self.bank_queues)
+        return (not self.cu_queue and self.current is None and not self.expect
+                and not any(self.voq) and not any(self.bank_queues)
                 and self.rsp_current is None and not self.err_events)
 
     def step(self):
         dut = self.dut
         self.cycle += 1
-        dut.i_flash_inval.value = int(self.cycle in self.flash_at)
         self.monitor_rsp()
         self.monitor_err()
+        self.monitor_scope()
         self.drive_cu()
         self.serve_xreq()
         self.drive_xrsp()
         if int(dut.o_hold_busy.value):
             self.hold_cycles += 1
 
+    def pick(self):
+        seen = set()
+        for index, req in enumerate(self.cu_queue):
+            if req.warp not in seen and req.warp not in self.blocked:
+                del self.cu_queue[index]
+                return req
+            seen.add(req.warp)
+        return None
+
     def drive_cu(self):
         dut = self.dut
         ready = int(dut.o_cu_req_ready.value)
-        if not self.cu_queue or (not self.presenting and self.rng.random() < self.gap_prob):
+        if self.current is None:
+            self.current = self.pick()
+        if self.current is None or (not self.presenting and self.rng.random() < self.gap_prob):
             dut.i_cu_req_valid.value = 0
             return
-        req = self.cu_queue[0]
+        req = self.current
         half, last, be, data = req.beats[self.cu_beat]
         dut.i_cu_req_valid.value = 1
         dut.i_cu_req_warp.value = req.warp
@@ -226,19 +298,32 @@ class Env:
         self.cu_beat += 1
         if self.cu_beat == len(req.beats):
             self.cu_beat = 0
-            self.cu_queue.popleft()
+            self.current = None
             self.accept(req)
 
     def accept(self, req):
         key = (req.warp, req.tag)
         if key in self.expect:
             self.errors.append(f"test reused key {key}")
+        req.seq = self.seq
+        req.accepted = self.cycle
+        self.seq += 1
+        if req.blocking:
+            self.blocked[req.warp] = req
         if req.kind != "ok":
             self.expect[key] = deque([("err", None)])
             if req.kind == "malformed":
                 self.err_events.append(req.addr)
             return
-        if req.op == OP_LOAD and req.laddr in self.poison:
+        self.live[key] = req
+        self.history[req.warp].append(req)
+        if req.release:
+            self.epoch[req.warp] ^= 1
+        if req.op in (OP_STORE, OP_ATOMIC):
+            req.epoch = self.epoch[req.warp]
+        if req.op == OP_FENCE:
+            self.expect[key] = deque([("fence", None)])
+        elif req.op == OP_LOAD and req.laddr in self.poison:
             self.expect[key] = deque([("err", None)])
         elif req.op == OP_LOAD:
             beats = deque()
@@ -257,6 +342,46 @@ class Env:
                                               req.aop, req.asize)
             self.expect[key] = deque([("atomic", (half, old, offset, width))])
 
+    # Scope model: ordering points and the checks on them
+    def order_point(self, req, cycle, stores):
+        """A release (stores=True) or far acquire has completed at `cycle`."""
+        req.ordered = cycle
+        for older in self.history[req.warp]:
+            if older.seq >= req.seq:
+                break
+            if stores and older.op in (OP_STORE, OP_ATOMIC):
+                if older.done is None or older.done >= cycle:
+                    self.errors.append(f"cycle {cycle}: release {req.warp}/{req.tag} completed "
+                                       f"before the acknowledgment of {older.warp}/{older.tag}")
+            if older.op == OP_LOAD and older.sent is not None:
+                if older.taken is None or older.taken >= cycle:
+                    self.errors.append(f"cycle {cycle}: {req.warp}/{req.tag} completed before "
+                                       f"load {older.warp}/{older.tag} was granted")
+        self.ordering_points[req.warp].append((req, stores))
+
+    def check_late(self, req, cycle, what):
+        for point, stores in self.ordering_points[req.warp]:
+            if point.seq > req.seq and point.ordered <= cycle and (stores or req.op == OP_LOAD):
+                self.errors.append(f"cycle {cycle}: {what} of {req.warp}/{req.tag} after the "
+                                   f"younger {point.warp}/{point.tag} completed")
+
+    def monitor_scope(self):
+        dut = self.dut
+        if int(dut.o_flash.value):
+            self.flash_cycles.append(self.cycle)
+        if int(dut.o_release_valid.value):
+            self.release_wait_max = max(self.release_wait_max, int(dut.o_release_wait.value))
+        done = 0
+        if int(dut.o_sys_acq_req.value):
+            if self.sys_wait == 0:
+                self.sys_events.append((self.cycle, "req"))
+            self.sys_wait += 1
+            if self.sys_wait > self.sys_delay:
+                done = 1
+                self.sys_wait = 0
+                self.sys_events.append((self.cycle, "done"))
+        dut.i_sys_acq_done.value = done
+
     def monitor_rsp(self):
         dut = self.dut
         if not int(dut.o_cu_rsp_valid.value):
@@ -274,15 +399,16 @@ class Env:
         kind, info = beats.popleft()
         if not beats:
             del self.expect[key]
+            self.finish(key)
         final = not beats
         if last != int(final):
             self.errors.append(f"cycle {self.cycle}: key {key} last={last}, expected {int(final)}")
         if kind == "err":
             if not err:
                 self.errors.append(f"cycle {self.cycle}: key {key} expected an error response")
-        elif kind == "ack":
+        elif kind in ("ack", "fence"):
             if err:
-                self.errors.append(f"cycle {self.cycle}: key {key} store acknowledged with error")
+                self.errors.append(f"cycle {self.cycle}: key {key} {kind} with error")
         elif kind == "atomic":
             ahalf, old, offset, width = info
             mask = ((1 << (8 * width)) - 1) << (8 * offset)
@@ -304,6 +430,21 @@ class Env:
                     self.errors.append(f"cycle {self.cycle}: key {key} load data mismatch "
                                        f"half {half} sectors {sectors:#x}")
 
+    def finish(self, key):
+        warp = key[0]
+        blocker = self.blocked.get(warp)
+        if blocker is not None and (blocker.warp, blocker.tag) == key:
+            del self.blocked[warp]
+        req = self.live.pop(key, None)
+        if req is None:
+            return
+        req.done = self.cycle
+        if req.op == OP_FENCE:
+            if req.release or req.far_acquire:
+                self.order_point(req, self.cycle, stores=req.release)
+        elif req.op in (OP_STORE, OP_ATOMIC):
+            self.check_late(req, self.cycle, "acknowledgment")
+
     def monitor_err(self):
         dut = self.dut
         if not int(dut.o_err_valid.value):
@@ -317,31 +458,69 @@ class Env:
         if cause != ERR_MALFORMED or addr != expected:
             self.errors.append(f"cycle {self.cycle}: error event {cause} {addr:#x}, expected {expected:#x}")
 
-    # Behavioural crossbar and L2
+    # Behavioural crossbar and L2: one queue per bank, grants one cycle after the take
+    def bank_takes(self, bank):
+        allow = self.bank_allow.get(bank)
+        if allow is not None and allow <= 0:
+            return False
+        return self.rng.random() < self.take_prob
+
     def serve_xreq(self):
         dut = self.dut
-        ready = [int(self.rng.random() < self.xreq_ready_prob) for _ in range(N_BANK)]
+        dut.i_xreq_grant.value = self.grant_mask
+        self.grant_mask = 0
+        for bank in range(N_BANK):
+            if self.voq[bank] and self.bank_takes(bank):
+                beat = self.voq[bank].popleft()
+                self.bank_beats[bank].append(beat)
+                if beat["last"]:
+                    beats, self.bank_beats[bank] = self.bank_beats[bank], []
+                    self.grant_mask |= 1 << bank
+                    if bank in self.bank_allow:
+                        self.bank_allow[bank] -= 1
+                    self.perform(bank, beats)
+        ready = [int(len(queue) < XREQ_DEPTH) for queue in self.voq]
         dut.i_xreq_ready.value = sum(bit << bank for bank, bit in enumerate(ready))
         if not int(dut.o_xreq_valid.value):
             return
         bank = int(dut.o_xreq_bank.value)
+        beat = {name: int(getattr(dut, "o_xreq_" + name).value)
+                for name in ("warp", "tag", "fill", "mshr", "epoch", "op", "aop", "asize", "scope",
+                             "sem", "laddr", "sectors", "half", "last", "be", "data")}
+        if self.head_new and self.xreq_beats == 0:
+            self.on_sent(bank, beat)
+        self.head_new = False
         if not ready[bank]:
             return
-        beat = {name: int(getattr(dut, "o_xreq_" + name).value)
-                for name in ("warp", "tag", "fill", "mshr", "op", "aop", "asize", "scope", "sem",
-                             "laddr", "sectors", "half", "last", "be", "data")}
+        self.head_new = True
+        self.xreq_beats = 0 if beat["last"] else self.xreq_beats + 1
         if bank != bank_of(beat["laddr"]):
             self.errors.append(f"cycle {self.cycle}: request for line {beat['laddr']:#x} sent to bank {bank}")
-        self.xreq_beats.append(beat)
-        if beat["last"]:
-            beats, self.xreq_beats = self.xreq_beats, []
-            self.perform(bank, beats)
+        self.voq[bank].append(beat)
+
+    def on_sent(self, bank, beat):
+        self.sent_log.append((self.cycle, beat["warp"], beat["tag"], beat["op"], beat["laddr"]))
+        req = self.live.get((beat["warp"], beat["tag"]))
+        if req is None or req.sent is not None:
+            return
+        req.sent = self.cycle
+        if beat["op"] in (OP_STORE, OP_ATOMIC):
+            if beat["epoch"] != req.epoch:
+                self.errors.append(f"cycle {self.cycle}: {req.warp}/{req.tag} carries epoch "
+                                   f"{beat['epoch']}, expected {req.epoch}")
+            if req.release:
+                self.order_point(req, self.cycle, stores=True)
 
     def perform(self, bank, beats):
         head = beats[0]
         laddr = head["laddr"]
         ident = dict(warp=head["warp"], tag=head["tag"], fill=head["fill"], mshr=head["mshr"],
-                     op=head["op"])
+                     op=head["op"], epoch=head["epoch"])
+        req = self.live.get((head["warp"], head["tag"]))
+        if req is not None and req.taken is None:
+            req.taken = self.cycle
+            if req.op == OP_LOAD:
+                self.check_late(req, self.cycle, "grant")
         out = []
         if head["op"] == OP_LOAD:
             if head["fill"]:
@@ -382,7 +561,7 @@ class Env:
             return
         beat = self.rsp_current
         dut.i_xrsp_valid.value = 1
-        for name in ("warp", "tag", "fill", "mshr", "op", "half", "err", "last", "data"):
+        for name in ("warp", "tag", "fill", "mshr", "epoch", "op", "half", "err", "last", "data"):
             getattr(dut, "i_xrsp_" + name).value = beat[name]
         if int(dut.o_xrsp_ready.value):
             self.rsp_current = None
@@ -393,10 +572,11 @@ async def start(dut, seed=1, **kwargs):
     env = Env(dut, seed=seed, **kwargs)
     dut.i_rst_n.value = 0
     dut.i_init_done.value = 0
-    dut.i_flash_inval.value = 0
     dut.i_cu_req_valid.value = 0
     dut.i_xrsp_valid.value = 0
     dut.i_xreq_ready.value = 0
+    dut.i_xreq_grant.value = 0
+    dut.i_sys_acq_done.value = 0
     for _ in range(3):
         await RisingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
@@ -467,6 +647,9 @@ async def test_stale_and_holding(dut):
         env.load(line, 0b0011, key=(warp, 1))
     env.store(line, 0b0001, key=(20, 2))
     env.load(line, 0b0011, key=(21, 3))
+    # The younger fill returns right behind the older one, while it replays
+    await env.run(until=lambda: env.fills, limit=500)
+    env.latency = (1, 1)
     await env.run()
     fills = fills_for(env, line)
     assert len(fills) == 2, fills
@@ -517,32 +700,35 @@ async def test_refused_requests(dut):
     add(OP_ATOMIC, 0b0001, [(0, 1, 0xFF, 0)], "malformed", aop=10, asize=1)
     add(OP_ATOMIC, 0b0001, [(0, 1, 0xF, 0)], "malformed", aop=13)
     add(OP_FENCE, 0b0000, None, "malformed")
-    add(OP_FENCE, 0b0000, None, "refused", sem=SEM_ACQ_REL, scope=SCOPE_DEVICE)
-    add(OP_LOAD, 0b0001, None, "refused", sem=SEM_ACQUIRE)
-    add(OP_STORE, 0b0101, [(0, 0, 0xF, 0), (1, 1, 0xF, 0)], "refused", sem=SEM_RELEASE)
-    add(OP_ATOMIC, 0b0010, [(0, 1, 0xF << 40, 0)], "refused", sem=SEM_ACQ_REL)
+    # Fences and non-relaxed accesses are served by the scope engine
+    add(OP_FENCE, 0b0000, None, "ok", sem=SEM_ACQ_REL, scope=SCOPE_DEVICE)
+    add(OP_LOAD, 0b0001, None, "ok", sem=SEM_ACQUIRE, scope=SCOPE_DEVICE)
+    add(OP_STORE, 0b0101, [(0, 0, 0xF, 0), (1, 1, 0xF, 0)], "ok", sem=SEM_RELEASE)
+    add(OP_ATOMIC, 0b0010, [(0, 1, 0xF << 40, 0)], "ok", sem=SEM_ACQ_REL)
     for req in bad:
         env.send(req)
     env.load(line, 0b1111)
     await env.run()
-    assert len(env.fills) == 1, "a refused request reached the crossbar"
+    assert len(env.fills) == 1, "a malformed request reached the crossbar"
 
 
 @cocotb.test()
-async def test_flash_invalidate(dut):
+async def test_acquire_clears_l1(dut):
     env = await start(dut, latency=(40, 40))
     line = 0x99
     env.load(line, 0b1111)
     await env.run()
-    env.flash_at.add(env.cycle + 2)
-    await env.run(cycles=5)
+    env.fence(SEM_ACQUIRE, SCOPE_DEVICE)
+    await env.run()
     env.load(line, 0b0001)
     await env.run(cycles=10, until_idle=False)
-    env.flash_at.add(env.cycle + 1)
+    assert len(fills_for(env, line)) == 2, "acquire fence left the line valid"
+    env.fence(SEM_ACQUIRE, SCOPE_DEVICE)
+    await env.run()
     env.load(line, 0b0001)
     await env.run()
     fills = fills_for(env, line)
-    assert len(fills) == 3, f"flash left data or a pending fill valid: {fills}"
+    assert len(fills) == 3, f"a fill in flight across the acquire was installed: {fills}"
     env.load(line, 0b0001)
     await env.run()
     assert len(fills_for(env, line)) == 3, "the fresh fill was not installed"
@@ -576,27 +762,49 @@ async def test_hit_throughput(dut):
     assert len(env.fills) == len(lines)
 
 
+def flag_line(warp):
+    """Line written only by one warp's releases, so their late issue changes no expectation."""
+    return 0x7_0000 + 0x41 * warp
+
+
 def random_traffic(env, count, lines, poison_rate=0.0):
     for line in lines:
         if env.rng.random() < poison_rate:
             env.poison.add(line)
+    scopes = [SCOPE_WG, SCOPE_DEVICE, SCOPE_SYSTEM]
     for _ in range(count):
         line = env.rng.choice(lines)
         roll = env.rng.random()
         sectors = env.rng.randrange(1, 16)
-        if roll < 0.55:
+        if roll < 0.52:
             env.load(line, sectors)
-        elif roll < 0.63:
+        elif roll < 0.60:
             env.load(line, sectors, scope=env.rng.choice([SCOPE_DEVICE, SCOPE_SYSTEM]))
-        elif roll < 0.85:
+        elif roll < 0.80:
             env.store(line, sectors, fill_be=env.rng.getrandbits(64))
-        elif roll < 0.95:
+        elif roll < 0.88:
             asize = env.rng.randrange(2)
+            sem = env.rng.choice([SEM_RELAXED, SEM_RELAXED, SEM_ACQUIRE])
             env.atomic(line, env.rng.randrange(4), env.rng.randrange(4 if asize else 8),
-                       aop=env.rng.choice([AOP_ADD, AOP_XCHG]), asize=asize)
+                       aop=env.rng.choice([AOP_ADD, AOP_XCHG]), asize=asize, sem=sem,
+                       scope=env.rng.choice(scopes))
+        elif roll < 0.92:
+            env.fence(env.rng.choice([SEM_ACQUIRE, SEM_RELEASE, SEM_ACQ_REL]),
+                      scope=env.rng.choice(scopes))
+        elif roll < 0.95:
+            env.load(line, sectors, scope=env.rng.choice(scopes), sem=SEM_ACQUIRE)
         else:
             warp, tag = env.free_key()
-            env.send(Request(warp, tag, OP_FENCE, line, 0, sem=SEM_RELEASE, kind="refused"))
+            flag = flag_line(warp)
+            if env.rng.random() < 0.7:
+                env.store(flag, sectors, sem=SEM_RELEASE, key=(warp, tag),
+                          scope=env.rng.choice(scopes))
+            else:
+                asize = env.rng.randrange(2)
+                env.atomic(flag, env.rng.randrange(4), env.rng.randrange(4 if asize else 8),
+                           aop=AOP_ADD, asize=asize, key=(warp, tag),
+                           sem=env.rng.choice([SEM_RELEASE, SEM_ACQ_REL]),
+                           scope=env.rng.choice(scopes))
 
 
 def random_lines(rng):
@@ -609,14 +817,17 @@ def random_lines(rng):
 async def test_random(dut):
     seed = int(os.environ.get("L1_SEED", "7"))
     count = int(os.environ.get("L1_COUNT", "3000"))
-    env = await start(dut, seed=seed, latency=(3, 80), xreq_ready_prob=0.7, gap_prob=0.05)
+    env = await start(dut, seed=seed, latency=(3, 80), take_prob=0.7, gap_prob=0.05,
+                      sys_delay=6)
     lines = random_lines(env.rng)
     random_traffic(env, count, lines, poison_rate=0.05)
-    for flash in range(5):
-        env.flash_at.add(env.rng.randrange(50, 20 * count))
     await env.run()
-    dut._log.info("random: %d responses, %d fills, %d holding cycles, %d stall cycles",
-                  env.responses, len(env.fills), env.hold_cycles, env.stall_cycles)
+    dut._log.info("random: %d responses, %d fills, %d holding cycles, %d stall cycles, "
+                  "%d L1 clears, longest release wait %d",
+                  env.responses, len(env.fills), env.hold_cycles, env.stall_cycles,
+                  len(env.flash_cycles), env.release_wait_max)
+    assert env.flash_cycles, "no acquire cleared the L1"
+    assert env.release_wait_max > 0, "no release wait was reported"
 
 
 @cocotb.test()
@@ -631,6 +842,8 @@ async def test_reset_in_traffic(dut):
     dut.i_rst_n.value = 1
     dut.i_cu_req_valid.value = 0
     dut.i_xrsp_valid.value = 0
+    dut.i_xreq_grant.value = 0
+    dut.i_sys_acq_done.value = 0
     # Both sides abandon what was open, so start from an empty model
     env = Env(dut, seed=4, latency=(10, 60))
     env.mem, env.shadow = Memory(), Memory()
@@ -653,7 +866,8 @@ def test_l1_runner():
                  build_args=["--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM", "--x-assign", "unique",
                              "--x-initial", "unique", "-j", "4"],
                  timescale=("1ns", "1ps"))
-    results = runner.test(hdl_toplevel="tb_l1", test_module="test_l1", build_dir=build,
+    results = runner.test(hdl_toplevel="tb_l1", test_module=["test_l1", "test_scope"],
+                build_dir=build,
                 test_dir=build, plusargs=["+verilator+rand+reset+2"],
                 extra_env={"PYTHONPATH": str(Path(__file__).parent)},
                 testcase=os.environ.get("L1_TESTCASE") or None)

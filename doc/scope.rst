@@ -1,0 +1,329 @@
+Scope engine
+============
+
+Every L1 tile has one scope engine (``rl_scope``). It sits between the request
+checks (``rl_l1_check``) and the L1 pipeline (``rl_l1_core``) and implements the
+release and acquire rules of the interface specification (Scopes and
+semantics) with the decisions recorded in the protocol models document
+(Decisions for the specification). Loads, stores and atomics with a relaxed
+semantic pass straight through to the pipeline in the same cycle. Fences never
+enter the pipeline: the engine keeps them in a per-warp table and answers them
+on the fixed-priority response slot. Stores and atomics with a release part are
+parked in a per-warp slot and sent into the pipeline later, while younger
+requests of their warp go ahead.
+
+The engine is split into three modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``rl_scope``
+     - Request decode and port stalls, epochs and acknowledgment counters, the
+       fence table, acquire tracking, the generation advance handshake and the
+       release wait report
+   * - ``rl_scope_order``
+     - Queue positions per bank, the record of each warp's last ungranted
+       load, the snapshots of parked releases and the fetch position of each
+       MSHR
+   * - ``rl_scope_park``
+     - The parking slots, their register file of beats and the sequencer that
+       issues a released access into the pipeline
+
+Per-warp state
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Meaning
+   * - ``epoch_r``
+     - 1
+     - Current epoch, carried in ``xid.epoch`` of every store and atomic
+   * - ``count_r``
+     - 2 x 8
+     - Outstanding stores and atomics of each epoch
+   * - ``fence_*_r``
+     - 14
+     - The warp's fence: tag, release part and its old epoch, acquire kind,
+       advance done
+   * - ``acq_*_r``
+     - 10
+     - An acquire access waits for its response: tag, system scope
+   * - Load record
+     - 4 x (1 + 6)
+     - Per bank, the queue position of the last load not yet granted
+   * - Snapshot
+     - 4 x (1 + 6)
+     - The load records copied when a release was parked
+   * - Parking slot
+     - Line address and four control bits in flops, 2 x 602 bits in the register file
+     - Line address, old epoch and beats of a parked store or atomic
+   * - ``stamp_r``
+     - 17
+     - Cycle in which the warp's release arrived
+
+Store acknowledgments and epochs
+--------------------------------
+
+A store or atomic counts in its warp's current epoch when its last beat is
+handed to the pipeline, and it carries that epoch through the crossbar and the
+L2 bank, which copy it into the response. When the response beat leaves on
+the CU port, ``rl_l1_rsp`` marks it as an acknowledgment (``o_cu_rsp_ack``)
+with its epoch, and the counter of that epoch decrements. An increment and a
+decrement of the same counter in one cycle cancel.
+
+Every release flips its warp's epoch as it leaves the request port, whatever
+its scope, and then waits for the counter of the old epoch to reach zero.
+Younger stores count in the new epoch, so they never hold it up. The epoch
+can flip only into a counter that is zero (``a_flip_into_zero``), because the
+previous release of the warp completed only once that counter had drained.
+For example, warp 5 stores X (epoch 0), issues a release fence (epoch flips
+to 1), and its younger stores count in epoch 1. The fence answers once
+counter 0 is zero, however many epoch-1 stores are still in flight.
+
+Load ordering by grant
+----------------------
+
+A load is ordered once its bank has taken it from the crossbar. For each bank
+the tile counts the requests it pushes into its crossbar queue (one per
+request, at its last beat) and the grants that come back on
+``i_xreq_grant``. The n-th request pushed for a bank is its n-th grant, so a
+load's queue position is the push count after its own push. Positions are 6
+bits wide, and since a tile never has more than about ten requests ungranted
+per bank, two positions in flight are compared by the sign of their
+difference.
+
+.. list-table:: Load record updates
+   :header-rows: 1
+
+   * - Load leaving P1
+     - Record of its warp and bank
+   * - Hit
+     - Unchanged, the hit is ordered at once
+   * - Device or system load, or a miss that allocates an MSHR
+     - Set to the new position
+   * - Merge into an MSHR whose fetch is not yet granted
+     - Set to the fetch's position only if that is younger than the record
+   * - Merge into an MSHR whose fetch was granted
+     - Unchanged
+
+A record, a snapshot and an MSHR's fetch position are cleared by the grant
+of exactly their position, so after a counter wraps an old position can never
+look pending again. P1 events reach the records one cycle late, because the
+merge decision hangs off the MSHR lookup in P1. The engine therefore treats a
+warp whose load event is still in that register like a warp with a request
+in P1.
+
+A release's load condition holds when every record it depends on is clear.
+A fence blocks its warp, so it uses the live records of its warp. A parked
+release uses a snapshot of them. The snapshot is taken as the release is
+parked, and the port holds a release until its warp has nothing in P1, in
+the pipeline's park register or in the event register, so that every older
+load has been recorded.
+
+Fences
+------
+
+A fence is taken into the fence table of its warp and answers through the
+slot once its conditions hold.
+
+.. list-table:: Fence conditions
+   :header-rows: 1
+
+   * - Fence
+     - Waits for
+     - Then
+   * - Workgroup acquire
+     - Nothing
+     - Answers
+   * - Release, any scope
+     - Old-epoch counter zero, loads granted
+     - Answers
+   * - Device acquire
+     - Loads granted
+     - Clears the L1 and answers
+   * - System acquire
+     - Loads granted, then the generation advance
+     - Clears the L1 when the advance is done, then answers
+   * - Acq_rel
+     - The release part, then the acquire part of its scope
+     - As above
+
+Every condition above also needs the warp to have no request left in the
+pipeline, so that its last loads are recorded. All of them stay true once
+they hold, because the warp issues nothing while its fence waits. At most one
+fence answers a cycle, the lowest warp first, and the slot never refuses it.
+The checker's error beats share the slot and wait while a fence answer is in
+it.
+
+The fence latency target counts from the cycle the last older acknowledgment
+is on the CU port. The counter is zero one cycle later, the fence is picked
+in that cycle and registered, it takes the port in the next cycle, and the CU
+sees the answer in the cycle after that, three cycles after the
+acknowledgment. A fence whose older load is still queued in front of a busy
+bank waits for that load's grant, as the load-buffering rule requires.
+
+Parked releases
+---------------
+
+A store or atomic with a release or acq_rel semantic flips the epoch, copies
+its warp's load records into the snapshot and is written into its warp's
+slot, beat by beat, at register-file address ``{warp, half}``. It issues when
+the counter of its old epoch is zero and its snapshot is clear. It then counts
+in the epoch current at that moment, so the warp's next release waits for its
+acknowledgment. Issued beats go into the pipeline ahead of new requests, but
+never between the two beats of a store that is passing through. We read a
+beat from the register file one cycle before it is offered and read it again
+every cycle until the pipeline takes it, because the register file keeps its
+output for one cycle only.
+
+While a slot is full, the port stalls on a second release of the same warp
+and on any younger access of that warp to the parked line. The stall holds
+the whole port, so requests of other warps behind it wait too. Requests of
+other warps to the parked line are not held, so they can reach the L2 before
+the parked store although the CU accepted them after it. For example, warp 6
+parks a store-release of X, warp 1 stores X, and warp 3 loads X: the L2 can
+see warp 1's store, then warp 3's load, then warp 6's store.
+
+Acquires
+--------
+
+A load or atomic with an acquire or acq_rel semantic at workgroup scope needs
+nothing from the engine. At device scope we note its tag, and when its last
+response beat is taken for the CU port, the L1 valid bits are cleared and
+every pending MSHR becomes stale in that same cycle. The warp sees the data
+one cycle later. At system scope the last beat waits in the response register
+of ``rl_l1_fill`` (``o_beat_hold``) while the engine runs the generation
+advance, and it is released together with the L1 clear once the advance is
+done. An atomic with acq_rel does its release part in the parking slot and
+registers its acquire part when it issues.
+
+Generation advance
+------------------
+
+System-scope acquires of the tile run one advance at a time. ``o_sys_acq_req``
+rises for one acquire and stays high until ``i_sys_acq_done`` is seen, and
+done may come in the cycle of the request. A held response beat is served
+before a waiting fence, because it stalls every response of the tile. Until
+the system-scope unit exists the top answers every request at once.
+
+Release wait
+------------
+
+For every release the engine reports the cycles from its arrival at the
+engine to the fence answer leaving the table or to the parked access issuing
+(``o_release_valid`` and ``o_release_wait``, one report a cycle, the larger if
+a fence and a parked access finish together). Waits above 65,535 cycles are
+reported as 65,535. The register block keeps the maximum over all tiles in
+``RELEASE_WAIT_MAX``.
+
+Ports
+-----
+
+.. list-table:: ``rl_scope`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_req_*``, ``o_req_ready``
+     - In
+     - Checked requests from ``rl_l1_check``
+   * - ``o_req_*``, ``o_req_epoch``
+     - Out
+     - Requests into the L1 pipeline with their epoch
+   * - ``i_p1_*``, ``i_wait_*``
+     - In
+     - CU request in P1 and in the pipeline's park register
+   * - ``i_push``, ``i_push_bank``
+     - In
+     - Last beat of a request into the crossbar queue
+   * - ``i_load_*``, ``i_alloc*``, ``i_merge_idx``
+     - In
+     - A load left P1 with a crossbar request, or merged into an MSHR
+   * - ``i_xreq_grant``
+     - In
+     - Bank grant of one of this tile's requests
+   * - ``i_beat_*``, ``o_beat_hold``
+     - In, out
+     - Crossbar beat waiting for the CU port, and its hold
+   * - ``i_cu_rsp_*``
+     - In
+     - Beat on the CU port, with its acknowledgment flag and epoch
+   * - ``i_err_rsp_*``, ``o_err_rsp_ready``
+     - In, out
+     - Error beats of the checker
+   * - ``o_slot_*``
+     - Out
+     - Fixed-priority response slot
+   * - ``o_flash``
+     - Out
+     - Clear every L1 valid bit and make every pending MSHR stale
+   * - ``o_sys_acq_req``, ``i_sys_acq_done``
+     - Out, in
+     - Generation advance handshake
+   * - ``o_release_valid``, ``o_release_wait``
+     - Out
+     - Release wait report
+
+Timing and storage
+------------------
+
+Checked requests reach the pipeline through a multiplexer and the port stall
+logic (a 48-way lookup of the parked line and a 33-bit compare). Zero
+detection of the 96 counters, the fence pick and the slot register fill one
+cycle. The parking register file is 128 rows of 602 bits behind
+``rl_ram_1r1w``, which becomes 20 fakeregfile_64x64 macros in synthesis. The
+rest is in flops: about 1,350 for the load records, as many for the
+snapshots, 1,600 for the parked line addresses and 800 for the counters.
+
+Verification
+------------
+
+The L1 unit testbench runs the scope tests beside the L1 tests. Its crossbar
+model has a four-beat queue per bank, lets a bank be held or take a set number
+of requests, and pulses the grant one cycle after a bank takes a last beat. The
+CU model keeps a warp silent while its fence or acquire is outstanding. Every
+test checks, as requests complete, that each store and atomic carries the
+epoch the model expects, that no release completes before an older store of
+its warp was acknowledged or an older load with a crossbar request was
+granted, and that no far acquire fence completes before those loads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``test_epochs_and_fences``
+     - Epochs of stores across release fences and store-releases of every scope
+   * - ``test_release_behind_stuck_store``
+     - Store-release and release fence behind a store stuck at a held bank,
+       younger stores of the parked warp flowing, release wait report
+   * - ``test_load_order_by_grant``
+     - Release fence, store-release and acquire fence behind a load stuck at a
+       held bank, and their completion soon after its grant
+   * - ``test_merged_load_record``
+     - A merge into an older fetch keeps the record, a merge into a younger
+       fetch replaces it
+   * - ``test_acquire_fill_in_flight``
+     - Acquire fence and load-acquire while a fill is in flight, the fill
+       answers its loads and is not installed
+   * - ``test_system_acquire_order``
+     - Advance only after older loads are granted, L1 cleared only after the
+       advance, one advance at a time, system load-acquire held
+   * - ``test_parked_stalls``
+     - Port stall on a younger access to the parked line and on a second
+       release
+   * - ``test_fence_latency``
+     - Device release fences with hit data streaming on the port
+   * - ``test_random`` (L1 tests)
+     - Fences, load-acquires, acquire atomics and releases mixed with the L1
+       traffic
+
+``test_fence_latency`` measured three cycles from the last older
+acknowledgment to the fence answer for every fence that waited, against a
+target of four.

@@ -1,0 +1,296 @@
+"""Directed tests of the scope engine in the L1 tile.
+
+Every test runs on the environment of test_l1, whose model checks the epoch of
+each store, and checks each release and far acquire against the older
+requests of its warp when it completes.
+"""
+
+import cocotb
+
+from test_l1 import (OP_LOAD, SCOPE_DEVICE, SCOPE_SYSTEM, SCOPE_WG, SEM_ACQ_REL, SEM_ACQUIRE,
+                     SEM_RELEASE, bank_of, fills_for, start)
+
+FENCE_TARGET = 4
+
+
+def lines_in_bank(bank, count, base=0x100):
+    found = []
+    laddr = base
+    while len(found) < count:
+        if bank_of(laddr) == bank:
+            found.append(laddr)
+        laddr += 1
+    return found
+
+
+def key(env, warp):
+    return env.free_key(warp=warp)
+
+
+def fence_latency(fence, stores):
+    """Cycles from the last older acknowledgment to the fence response, or None
+    when the fence did not wait for it."""
+    last_ack = max(store.done for store in stores)
+    if last_ack <= fence.accepted + 3:
+        return None
+    return fence.done - last_ack
+
+
+@cocotb.test()
+async def test_epochs_and_fences(dut):
+    env = await start(dut, latency=(15, 40))
+    rng = env.rng
+    warps = (3, 4)
+    for _ in range(6):
+        for warp in warps:
+            for _ in range(rng.randrange(1, 4)):
+                bank = rng.randrange(4)
+                env.store(rng.choice(lines_in_bank(bank, 8)), 0b0001, key=key(env, warp))
+            env.load(rng.choice(lines_in_bank(rng.randrange(4), 8)), 0b0011,
+                     scope=rng.choice([SCOPE_WG, SCOPE_DEVICE]), key=key(env, warp))
+            scope = rng.choice([SCOPE_WG, SCOPE_DEVICE, SCOPE_SYSTEM])
+            if rng.random() < 0.5:
+                env.fence(rng.choice([SEM_RELEASE, SEM_ACQ_REL]), scope=scope, key=key(env, warp))
+            else:
+                env.store(0x9000 + warp, 0b1000, sem=SEM_RELEASE, scope=scope, key=key(env, warp))
+    await env.run()
+    flips = sum(1 for warp in warps for req in env.history[warp] if req.release)
+    assert flips == 12, f"expected 12 releases, saw {flips}"
+
+
+@cocotb.test()
+async def test_release_behind_stuck_store(dut):
+    """A store-release and a release fence wait for stores stuck in front of a held
+    bank, while younger stores of the store-release warp keep flowing."""
+    env = await start(dut, latency=(8, 12))
+    stuck_line, flag_line = lines_in_bank(0, 2)[0], lines_in_bank(1, 1)[0]
+    young_lines = lines_in_bank(2, 6) + lines_in_bank(3, 6)
+    env.hold_bank(0)
+
+    stuck = env.store(stuck_line, 0b0001, key=key(env, 5))
+    release = env.store(flag_line, 0b0010, sem=SEM_RELEASE, scope=SCOPE_DEVICE, key=key(env, 5))
+    young = [env.store(line, 0b0100, key=key(env, 5)) for line in young_lines]
+    other = env.store(stuck_line, 0b0010, key=key(env, 6))
+    fence = env.fence(SEM_RELEASE, SCOPE_DEVICE, key=key(env, 6))
+    await env.run(until=lambda: all(req.done for req in young), limit=2000)
+    await env.run(cycles=150, until_idle=False)
+
+    assert release.sent is None, "store-release issued before its older store was acknowledged"
+    assert fence.done is None, "release fence answered before its older store was acknowledged"
+    assert all(req.sent < env.cycle for req in young), "younger stores did not flow"
+
+    env.free_bank(0)
+    await env.run()
+    assert release.sent > stuck.done
+    assert fence.done > other.done
+    latency = fence_latency(fence, [other])
+    assert latency is not None and latency <= FENCE_TARGET, f"fence latency {latency}"
+
+    waited = max(fence.done - fence.accepted, release.sent - release.accepted)
+    dut._log.info("longest release wait reported %d, measured at the ports %d",
+                  env.release_wait_max, waited)
+    assert waited - 8 <= env.release_wait_max <= waited, "release wait report off"
+
+
+@cocotb.test()
+async def test_load_order_by_grant(dut):
+    """Releases wait for the grant of an older load stuck in front of a held bank
+    (load buffering), and complete soon after it."""
+    env = await start(dut, latency=(10, 10))
+    held = lines_in_bank(0, 3)
+    flag = lines_in_bank(1, 1)[0]
+    env.hold_bank(0)
+
+    bypass = env.load(held[0], 0b0001, scope=SCOPE_DEVICE, key=key(env, 7))
+    fence = env.fence(SEM_RELEASE, SCOPE_WG, key=key(env, 7))
+    miss = env.load(held[1], 0b0011, key=key(env, 8))
+    release = env.store(flag, 0b0001, sem=SEM_RELEASE, scope=SCOPE_DEVICE, key=key(env, 8))
+    acquire = env.load(held[2], 0b0001, scope=SCOPE_DEVICE, key=key(env, 9))
+    acquire_fence = env.fence(SEM_ACQUIRE, SCOPE_DEVICE, key=key(env, 9))
+    await env.run(cycles=200, until_idle=False)
+
+    assert fence.done is None, "release fence answered before its older load was granted"
+    assert release.sent is None, "store-release issued before its older load was granted"
+    assert acquire_fence.done is None, "acquire fence answered before its older load was granted"
+
+    env.free_bank(0)
+    await env.run()
+    for load, waiter, done in ((bypass, fence, fence.done), (miss, release, release.sent),
+                               (acquire, acquire_fence, acquire_fence.done)):
+        gap = done - load.taken
+        dut._log.info("grant to completion of %d/%d: %d cycles", waiter.warp, waiter.tag, gap)
+        assert gap <= 8, f"release completed {gap} cycles after the grant"
+
+
+@cocotb.test()
+async def test_merged_load_record(dut):
+    """A merge replaces the record only with a younger position."""
+    env = await start(dut, latency=(30, 30))
+    p_line, q_line, r_line, s_line = lines_in_bank(0, 4)
+    flags = lines_in_bank(1, 2)
+    env.hold_bank(0)
+
+    # The merge into the older fetch of P must not hide the queued load of Q
+    env.load(p_line, 0b0001, key=key(env, 1))
+    q_load = env.load(q_line, 0b0001, key=key(env, 0))
+    env.load(p_line, 0b0001, key=key(env, 0))
+    first = env.store(flags[0], 0b0001, sem=SEM_RELEASE, scope=SCOPE_DEVICE, key=key(env, 0))
+
+    # The merge into the younger fetch of S must replace the record of R
+    env.load(r_line, 0b0001, key=key(env, 2))
+    env.load(s_line, 0b0001, key=key(env, 3))
+    s_merge = env.load(s_line, 0b0001, key=key(env, 2))
+    second = env.store(flags[1], 0b0001, sem=SEM_RELEASE, scope=SCOPE_DEVICE, key=key(env, 2))
+    await env.run(cycles=60, until_idle=False)
+    assert len(fills_for(env, p_line)) == 0 and env.voq[0], "fetches should wait at bank 0"
+    assert len(env.voq[0]) == 4, f"expected four fetches queued, got {len(env.voq[0])}"
+
+    env.hold_bank(0, allow=1)
+    await env.run(cycles=60, until_idle=False)
+    assert first.sent is None, "merged load hid the younger queued load of its warp"
+
+    env.hold_bank(0, allow=2)
+    await env.run(cycles=60, until_idle=False)
+    assert first.sent is not None and first.sent > q_load.taken
+    assert second.sent is None, "merge into a younger fetch did not replace the record"
+
+    env.free_bank(0)
+    await env.run()
+    assert second.sent > max(fill[0] for fill in fills_for(env, s_line))
+    assert s_merge.sent is None, "the merged load sent a fetch of its own"
+
+
+@cocotb.test()
+async def test_acquire_fill_in_flight(dut):
+    """An acquire while a fill is in flight to the same sector: the fill answers
+    its loads and is not installed."""
+    env = await start(dut, latency=(80, 80))
+    line = lines_in_bank(2, 1)[0]
+    flag = lines_in_bank(3, 1)[0]
+
+    env.load(line, 0b0011, key=key(env, 1))
+    await env.run(cycles=20, until_idle=False)
+    env.fence(SEM_ACQUIRE, SCOPE_DEVICE, key=key(env, 2))
+    await env.run()
+    env.load(line, 0b0001, key=key(env, 3))
+    await env.run()
+    assert len(fills_for(env, line)) == 2, "fill in flight across an acquire fence was installed"
+
+    # Load-acquire: its response clears the L1 while another fill is in flight
+    other = lines_in_bank(2, 2)[1]
+    env.load(other, 0b0001, key=key(env, 4))
+    await env.run(cycles=20, until_idle=False)
+    env.latency = (5, 5)
+    acquire = env.load(flag, 0b0001, scope=SCOPE_DEVICE, sem=SEM_ACQUIRE, key=key(env, 5))
+    await env.run()
+    assert env.flash_cycles and env.flash_cycles[-1] == acquire.done, \
+        "load-acquire did not clear the L1 as its response was taken for the port"
+    env.load(other, 0b0001, key=key(env, 6))
+    await env.run()
+    assert len(fills_for(env, other)) == 2, "fill in flight across a load-acquire was installed"
+
+
+@cocotb.test()
+async def test_system_acquire_order(dut):
+    """A system acquire waits for its older loads, requests the advance, and clears
+    the L1 only once the advance is done."""
+    env = await start(dut, latency=(10, 10), sys_delay=40)
+    line = lines_in_bank(2, 1)[0]
+    held = lines_in_bank(0, 1)[0]
+    env.load(line, 0b0001, key=key(env, 1))
+    await env.run()
+
+    env.hold_bank(0)
+    older = env.load(held, 0b0001, scope=SCOPE_DEVICE, key=key(env, 2))
+    fence = env.fence(SEM_ACQUIRE, SCOPE_SYSTEM, key=key(env, 2))
+    await env.run(cycles=60, until_idle=False)
+    assert not env.sys_events, "advance requested before the older load was granted"
+
+    env.free_bank(0)
+    await env.run(until=lambda: env.sys_events, limit=500)
+    request = env.sys_events[0][0]
+    assert request > older.taken
+    env.load(line, 0b0001, key=key(env, 3))
+    await env.run(cycles=20, until_idle=False)
+    assert len(fills_for(env, line)) == 1, "L1 cleared before the advance was done"
+    await env.run()
+    done = [cycle for cycle, what in env.sys_events if what == "done"][0]
+    assert fence.done > done, "system acquire answered before the advance was done"
+    assert any(done <= cycle < fence.done for cycle in env.flash_cycles), "no L1 clear after advance"
+    env.load(line, 0b0001, key=key(env, 4))
+    await env.run()
+    assert len(fills_for(env, line)) == 2, "system acquire left the L1 valid"
+
+    # Two fences and a load-acquire of different warps, served one advance at a time
+    env.sys_events.clear()
+    fences = [env.fence(SEM_ACQ_REL, SCOPE_SYSTEM, key=key(env, warp)) for warp in (5, 6)]
+    load_acquire = env.load(line, 0b0001, scope=SCOPE_SYSTEM, sem=SEM_ACQUIRE, key=key(env, 7))
+    await env.run()
+    kinds = [what for _, what in env.sys_events]
+    assert kinds == ["req", "done"] * 3, f"advances overlapped: {env.sys_events}"
+    dones = [cycle for cycle, what in env.sys_events if what == "done"]
+    for req in fences + [load_acquire]:
+        assert any(cycle < req.done for cycle in dones)
+    assert load_acquire.done > min(dones), "system load-acquire answered before any advance"
+
+
+@cocotb.test()
+async def test_parked_stalls(dut):
+    """The port holds a younger access of a parked warp to its line, and its second
+    release, until the parked store-release issues."""
+    env = await start(dut, latency=(8, 8))
+    stuck_line = lines_in_bank(0, 1)[0]
+    flag = lines_in_bank(1, 1)[0]
+    elsewhere = lines_in_bank(2, 1)[0]
+    env.hold_bank(0)
+
+    env.store(stuck_line, 0b0001, key=key(env, 10))
+    release = env.store(flag, 0b0001, sem=SEM_RELEASE, scope=SCOPE_DEVICE, key=key(env, 10))
+    ahead = env.store(elsewhere, 0b0001, key=key(env, 10))
+    await env.run(cycles=40, until_idle=False)
+    same_line = env.load(flag, 0b0100, key=key(env, 10))
+    await env.run(cycles=60, until_idle=False)
+    second = env.store(elsewhere, 0b0010, sem=SEM_RELEASE, scope=SCOPE_WG, key=key(env, 10))
+    behind = [env.load(elsewhere, 0b0001, scope=SCOPE_DEVICE, key=key(env, warp))
+              for warp in (11, 12, 13)]
+    await env.run(cycles=60, until_idle=False)
+    assert ahead.done is not None, "younger store to another line did not flow"
+    assert same_line.sent is None and same_line.done is None, "access to the parked line passed"
+    assert second.sent is None
+    assert all(req.sent is None for req in behind), "a request passed the stalled port"
+    stalled = env.stall_cycles
+
+    env.free_bank(0)
+    await env.run()
+    assert same_line.sent > release.sent, "load of the parked line reached the L2 first"
+    assert second.sent > release.sent
+    assert stalled > 0, "the CU port never stalled"
+
+
+@cocotb.test()
+async def test_fence_latency(dut):
+    """Device release fences against their last older acknowledgment while hit data
+    streams on the same CU port."""
+    env = await start(dut, latency=(12, 30), gap_prob=0.0)
+    resident = [0x500 + index for index in range(16)]
+    for line in resident:
+        env.load(line, 0b1111)
+    await env.run()
+
+    rng = env.rng
+    measured = []
+    for _ in range(30):
+        stores = [env.store(rng.choice(lines_in_bank(rng.randrange(4), 6, base=0x2000)), 0b0001,
+                            key=key(env, 0)) for _ in range(rng.randrange(1, 4))]
+        fence = env.fence(SEM_RELEASE, SCOPE_DEVICE, key=key(env, 0))
+        for _ in range(12):
+            env.load(rng.choice(resident), 0b1111, key=env.free_key(warp=rng.randrange(8, 40)))
+        await env.run()
+        latency = fence_latency(fence, stores)
+        if latency is not None:
+            measured.append(latency)
+    dut._log.info("fence latency after the last older acknowledgment: %s cycles (%d fences), "
+                  "target %d", sorted(set(measured)), len(measured), FENCE_TARGET)
+    assert measured, "no fence waited for its stores"
+    assert max(measured) <= FENCE_TARGET, f"fence latency {max(measured)} over the target"
+    assert all(req.op != OP_LOAD or req.done for req in env.history[0])

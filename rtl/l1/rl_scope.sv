@@ -1,0 +1,607 @@
+// Scope engine of one L1 tile, placed between the request checks and the L1
+// pipeline. Every warp counts its outstanding stores and atomics in two epochs,
+// and a release flips the epoch and waits for the old one to drain and for
+// the warp's older loads to be granted by their banks. Fences wait in a
+// per-warp table and answer on the fixed-priority slot, store-releases wait
+// in a parking slot while younger requests flow, and acquires clear the L1.
+module rl_scope
+  import rl_pkg::*;
+#(
+    parameter int unsigned RELEASE_WAIT_W = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Checked requests
+    input  logic    i_req_valid,
+    output logic    o_req_ready,
+    input  cu_req_t i_req,
+
+    // Towards the L1 pipeline
+    output logic    o_req_valid,
+    input  logic    i_req_ready,
+    output cu_req_t o_req,
+    output logic    o_req_epoch,
+
+    // CU requests still in P1 or waiting in the park register
+    input logic              i_p1_busy,
+    input logic [WARP_W-1:0] i_p1_warp,
+    input logic              i_wait_busy,
+    input logic [WARP_W-1:0] i_wait_warp,
+
+    // P1 events and bank grants for load ordering
+    input logic                 i_push,
+    input logic [   BANK_W-1:0] i_push_bank,
+    input logic                 i_load_queued,
+    input logic                 i_load_merged,
+    input logic [   WARP_W-1:0] i_load_warp,
+    input logic                 i_alloc,
+    input logic [L1_MSHR_W-1:0] i_alloc_idx,
+    input logic [L1_MSHR_W-1:0] i_merge_idx,
+    input logic [   N_BANK-1:0] i_xreq_grant,
+
+    // Crossbar beat waiting for the CU port
+    input  logic              i_beat_valid,
+    input  logic [WARP_W-1:0] i_beat_warp,
+    input  logic [ TAG_W-1:0] i_beat_tag,
+    input  logic              i_beat_last,
+    input  logic              i_beat_take,
+    output logic              o_beat_hold,
+
+    // Beat leaving on the CU port
+    input logic              i_cu_rsp_valid,
+    input logic [WARP_W-1:0] i_cu_rsp_warp,
+    input logic              i_cu_rsp_ack,
+    input logic              i_cu_rsp_epoch,
+
+    // Fixed-priority slot shared with the checker's error beats
+    input  logic    i_err_rsp_valid,
+    output logic    o_err_rsp_ready,
+    input  cu_rsp_t i_err_rsp,
+    output logic    o_slot_valid,
+    output cu_rsp_t o_slot_rsp,
+
+    output logic o_flash,
+
+    // Generation advance for system-scope acquires
+    output logic o_sys_acq_req,
+    input  logic i_sys_acq_done,
+
+    output logic                      o_release_valid,
+    output logic [RELEASE_WAIT_W-1:0] o_release_wait
+);
+
+  localparam int unsigned CNT_W = 8;
+  localparam int unsigned STAMP_W = RELEASE_WAIT_W + 1;
+
+  typedef enum logic [1:0] {
+    ACQ_NONE,
+    ACQ_DEVICE,
+    ACQ_SYSTEM
+  } acq_e;
+
+  typedef enum logic [1:0] {
+    SYS_IDLE,
+    SYS_WAIT,
+    SYS_PASS
+  } sys_e;
+
+  typedef logic [CNT_W-1:0] count_t;
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  // Request decode
+  logic    [       LADDR_W-1:0]            in_laddr;
+  logic                                    in_fence;
+  logic                                    in_release;
+  logic                                    in_acquire;
+  logic                                    in_park;
+  logic                                    in_forward;
+  acq_e                                    in_acq_kind;
+  logic                                    in_pipe;
+  logic                                    look_parked;
+  logic                                    look_line;
+  logic                                    stall;
+  logic                                    in_take;
+  logic                                    fence_take;
+  logic                                    park_in;
+  logic                                    forward_take;
+  logic                                    forward_block;
+  logic                                    mid_store_r;
+  logic    [        N_WARP-1:0]            pipe_has;
+
+  // Parked releases
+  logic    [        N_WARP-1:0]            parked;
+  logic    [        N_WARP-1:0]            park_epoch_r;
+  logic    [        N_WARP-1:0]            park_acq_r;
+  logic    [        N_WARP-1:0]            park_ready;
+  logic                                    park_allow;
+  logic                                    park_busy;
+  logic                                    park_req_valid;
+  cu_req_t                                 park_req;
+  logic                                    park_take;
+  logic                                    park_done;
+  logic                                    park_sys;
+
+  // Load ordering
+  logic    [        N_WARP-1:0]            loads_clear;
+  logic    [        N_WARP-1:0]            snap_clear;
+  logic                                    event_busy;
+  logic    [        WARP_W-1:0]            event_warp;
+  logic                                    snap;
+
+  // Epochs and acknowledgment counters
+  logic    [        N_WARP-1:0]            epoch_r;
+  count_t  [        N_WARP-1:0][      1:0] count_r;
+  logic    [        N_WARP-1:0][      1:0] count_zero;
+  logic                                    out_epoch;
+  logic                                    count_inc;
+  logic    [        WARP_W-1:0]            inc_warp;
+  logic                                    inc_epoch;
+  logic                                    count_dec;
+  logic                                    count_same;
+  count_t                                  inc_value;
+  count_t                                  dec_value;
+  logic                                    flip;
+
+  // Fence table
+  logic    [        N_WARP-1:0]            fence_valid_r;
+  logic    [        N_WARP-1:0][TAG_W-1:0] fence_tag_r;
+  logic    [        N_WARP-1:0]            fence_release_r;
+  logic    [        N_WARP-1:0]            fence_epoch_r;
+  acq_e    [        N_WARP-1:0]            fence_acq_r;
+  logic    [        N_WARP-1:0]            fence_sys_done_r;
+  logic    [        N_WARP-1:0]            fence_go;
+  logic    [        N_WARP-1:0]            fence_ready;
+  logic    [        N_WARP-1:0]            sys_want;
+  logic                                    fence_fire;
+  logic    [        WARP_W-1:0]            fence_pick;
+  logic                                    fence_rsp_valid_r;
+  cu_rsp_t                                 fence_rsp_r;
+  logic                                    fence_flash_r;
+
+  // Acquire accesses waiting for their response
+  logic    [        N_WARP-1:0]            acq_valid_r;
+  logic    [        N_WARP-1:0]            acq_sys_r;
+  logic    [        N_WARP-1:0][TAG_W-1:0] acq_tag_r;
+  logic                                    acq_set;
+  logic    [        WARP_W-1:0]            acq_set_warp;
+  logic                                    acq_set_sys;
+  logic    [         TAG_W-1:0]            acq_set_tag;
+  logic                                    beat_acq;
+  logic                                    beat_sys;
+  logic                                    beat_done;
+
+  // Generation advance, one at a time
+  sys_e                                    sys_state_r;
+  logic                                    sys_for_rsp_r;
+  logic    [        WARP_W-1:0]            sys_warp_r;
+  logic                                    sys_done;
+
+  // Release wait
+  stamp_t                                  now_r;
+  stamp_t  [        N_WARP-1:0]            stamp_r;
+  logic                                    fence_release_done;
+  stamp_t                                  fence_wait;
+  stamp_t                                  park_wait;
+  logic    [RELEASE_WAIT_W-1:0]            fence_wait_sat;
+  logic    [RELEASE_WAIT_W-1:0]            park_wait_sat;
+  logic                                    release_valid_r;
+  logic    [RELEASE_WAIT_W-1:0]            release_wait_r;
+
+  function automatic logic [WARP_W-1:0] first_of(input logic [N_WARP-1:0] vec);
+    logic [WARP_W-1:0] idx;
+    idx = '0;
+    for (int unsigned k = N_WARP; k > 0; k--) begin
+      if (vec[k-1]) begin
+        idx = WARP_W'(k - 1);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [RELEASE_WAIT_W-1:0] saturate(input stamp_t wait_cycles);
+    return wait_cycles[STAMP_W-1] ? '1 : wait_cycles[RELEASE_WAIT_W-1:0];
+  endfunction
+
+  // Request decode
+  always_comb begin
+    in_laddr = i_req.hdr.addr[PADDR_W-1:LINE_OFF_W];
+    in_fence = (i_req.hdr.op == OP_FENCE);
+    in_release = (i_req.hdr.sem == SEM_RELEASE) || (i_req.hdr.sem == SEM_ACQ_REL);
+    in_acquire = ((i_req.hdr.sem == SEM_ACQUIRE) || (i_req.hdr.sem == SEM_ACQ_REL)) && (i_req.hdr.scope != SCOPE_WG);
+    in_park = !in_fence && in_release;
+    in_forward = !in_fence && !in_release;
+    if (!in_acquire) begin
+      in_acq_kind = ACQ_NONE;
+    end else if (i_req.hdr.scope == SCOPE_SYSTEM) begin
+      in_acq_kind = ACQ_SYSTEM;
+    end else begin
+      in_acq_kind = ACQ_DEVICE;
+    end
+  end
+
+  // Requests of each warp still inside the L1 pipeline or not yet recorded
+  always_comb begin
+    for (int unsigned warp = 0; warp < N_WARP; warp++) begin
+      pipe_has[warp] = (i_p1_busy && i_p1_warp == WARP_W'(warp))
+                    || (i_wait_busy && i_wait_warp == WARP_W'(warp))
+                    || (event_busy && event_warp == WARP_W'(warp));
+    end
+    in_pipe = pipe_has[i_req.hdr.warp];
+  end
+
+  // Port stalls. A release waits at the port until its warp has nothing left
+  // in P1 or the park register, so its snapshot holds every older load.
+  always_comb begin
+    forward_block = park_busy || (park_allow && (park_ready != '0));
+    stall = (in_release && look_parked) || (!in_fence && look_line) || (in_park && in_pipe)
+         || (in_forward && forward_block);
+  end
+
+  assign o_req_ready  = !stall && (!in_forward || i_req_ready);
+  assign in_take      = i_req_valid && o_req_ready;
+  assign fence_take   = in_take && in_fence;
+  assign park_in      = in_take && in_park;
+  assign forward_take = in_take && in_forward;
+
+  // Output to the L1 pipeline, a released beat ahead of new requests
+  always_comb begin
+    o_req_valid = park_req_valid || (i_req_valid && in_forward && !stall);
+    o_req       = park_req_valid ? park_req : i_req;
+    out_epoch   = epoch_r[o_req.hdr.warp];
+    o_req_epoch = out_epoch;
+  end
+
+  assign park_take = park_req_valid && i_req_ready;
+
+  // A released store must not split the beats of a store passing through
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mid_store_r <= 1'b0;
+    end else if (forward_take) begin
+      mid_store_r <= !i_req.last;
+    end
+  end
+
+  assign park_allow = !mid_store_r;
+
+  // Parked releases
+  always_comb begin
+    for (int unsigned warp = 0; warp < N_WARP; warp++) begin
+      park_ready[warp] = parked[warp] && count_zero[warp][park_epoch_r[warp]] && snap_clear[warp];
+    end
+  end
+
+  rl_scope_park u_park (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_park       (park_in),
+      .i_park_beat  (i_req),
+      .i_look_warp  (i_req.hdr.warp),
+      .i_look_laddr (in_laddr),
+      .o_look_parked(look_parked),
+      .o_look_line  (look_line),
+      .o_parked     (parked),
+      .i_ready      (park_ready),
+      .i_allow      (park_allow),
+      .o_busy       (park_busy),
+      .o_req_valid  (park_req_valid),
+      .i_req_take   (park_take),
+      .o_req        (park_req),
+      .o_done       (park_done)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (park_in && i_req.last) begin
+      park_epoch_r[i_req.hdr.warp] <= epoch_r[i_req.hdr.warp];
+      park_acq_r[i_req.hdr.warp]   <= in_acquire;
+    end
+  end
+
+  // Load ordering
+  assign snap = park_in && i_req.last;
+
+  rl_scope_order u_order (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (i_push),
+      .i_push_bank  (i_push_bank),
+      .i_load_queued(i_load_queued),
+      .i_load_merged(i_load_merged),
+      .i_load_warp  (i_load_warp),
+      .i_alloc      (i_alloc),
+      .i_alloc_idx  (i_alloc_idx),
+      .i_merge_idx  (i_merge_idx),
+      .i_grant      (i_xreq_grant),
+      .i_snap       (snap),
+      .i_snap_warp  (i_req.hdr.warp),
+      .o_event_busy (event_busy),
+      .o_event_warp (event_warp),
+      .o_loads_clear(loads_clear),
+      .o_snap_clear (snap_clear)
+  );
+
+  // Acknowledgment counters: one increment as a store or atomic enters the
+  // pipeline, one decrement as its response leaves the CU port
+  always_comb begin
+    count_inc = (forward_take && i_req.last && (i_req.hdr.op == OP_STORE || i_req.hdr.op == OP_ATOMIC))
+             || (park_take && park_req.last);
+    inc_warp = o_req.hdr.warp;
+    inc_epoch = out_epoch;
+    count_dec = i_cu_rsp_valid && i_cu_rsp_ack;
+    inc_value = count_r[inc_warp][inc_epoch] + 1'b1;
+    dec_value = count_r[i_cu_rsp_warp][i_cu_rsp_epoch] - 1'b1;
+    count_same = count_inc && count_dec && inc_warp == i_cu_rsp_warp && inc_epoch == i_cu_rsp_epoch;
+    for (int unsigned warp = 0; warp < N_WARP; warp++) begin
+      for (int unsigned epoch = 0; epoch < 2; epoch++) begin
+        count_zero[warp][epoch] = (count_r[warp][epoch] == '0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      if (count_inc && !count_same) begin
+        count_r[inc_warp][inc_epoch] <= inc_value;
+      end
+      if (count_dec && !count_same) begin
+        count_r[i_cu_rsp_warp][i_cu_rsp_epoch] <= dec_value;
+      end
+    end
+  end
+
+  // Every release flips the epoch of its warp as it leaves the port
+  assign flip = (fence_take && in_release) || (park_in && i_req.last);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r <= '0;
+    end else if (flip) begin
+      epoch_r[i_req.hdr.warp] <= !epoch_r[i_req.hdr.warp];
+    end
+  end
+
+  // Fence table
+  always_comb begin
+    for (int unsigned warp = 0; warp < N_WARP; warp++) begin
+      fence_go[warp] = fence_valid_r[warp]
+                    && (!fence_release_r[warp] || count_zero[warp][fence_epoch_r[warp]])
+                    && ((!fence_release_r[warp] && fence_acq_r[warp] == ACQ_NONE)
+                        || (loads_clear[warp] && !pipe_has[warp]));
+      sys_want[warp] = fence_go[warp] && fence_acq_r[warp] == ACQ_SYSTEM && !fence_sys_done_r[warp];
+      fence_ready[warp] = fence_go[warp] && (fence_acq_r[warp] != ACQ_SYSTEM || fence_sys_done_r[warp]);
+    end
+    fence_fire = (fence_ready != '0);
+    fence_pick = first_of(fence_ready);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_valid_r    <= '0;
+      fence_sys_done_r <= '0;
+    end else begin
+      if (fence_fire) begin
+        fence_valid_r[fence_pick] <= 1'b0;
+      end
+      if (sys_done && !sys_for_rsp_r) begin
+        fence_sys_done_r[sys_warp_r] <= 1'b1;
+      end
+      if (fence_take) begin
+        fence_valid_r[i_req.hdr.warp]    <= 1'b1;
+        fence_sys_done_r[i_req.hdr.warp] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fence_take) begin
+      fence_tag_r[i_req.hdr.warp]     <= i_req.hdr.tag;
+      fence_release_r[i_req.hdr.warp] <= in_release;
+      fence_epoch_r[i_req.hdr.warp]   <= epoch_r[i_req.hdr.warp];
+      fence_acq_r[i_req.hdr.warp]     <= in_acq_kind;
+    end
+  end
+
+  // Fence response, one a cycle, never refused by the slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_rsp_valid_r <= 1'b0;
+      fence_flash_r     <= 1'b0;
+    end else begin
+      fence_rsp_valid_r <= fence_fire;
+      fence_flash_r     <= fence_fire && fence_acq_r[fence_pick] == ACQ_DEVICE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fence_fire) begin
+      fence_rsp_r.warp <= fence_pick;
+      fence_rsp_r.tag  <= fence_tag_r[fence_pick];
+      fence_rsp_r.half <= 1'b0;
+      fence_rsp_r.err  <= 1'b0;
+      fence_rsp_r.last <= 1'b1;
+      fence_rsp_r.data <= '0;
+    end
+  end
+
+  assign o_slot_valid    = fence_rsp_valid_r || i_err_rsp_valid;
+  assign o_slot_rsp      = fence_rsp_valid_r ? fence_rsp_r : i_err_rsp;
+  assign o_err_rsp_ready = !fence_rsp_valid_r;
+
+  // Acquire accesses: the last response beat clears the L1 as it is taken
+  // for the CU port, after the generation advance at system scope
+  always_comb begin
+    park_sys = park_req.hdr.scope == SCOPE_SYSTEM;
+    acq_set = (forward_take && i_req.last && in_acquire)
+           || (park_take && park_req.last && park_acq_r[park_req.hdr.warp]);
+    acq_set_warp = o_req.hdr.warp;
+    acq_set_tag = o_req.hdr.tag;
+    acq_set_sys = park_req_valid ? park_sys : (i_req.hdr.scope == SCOPE_SYSTEM);
+    beat_acq = i_beat_valid && i_beat_last && acq_valid_r[i_beat_warp]
+            && (acq_tag_r[i_beat_warp] == i_beat_tag);
+    beat_sys = beat_acq && acq_sys_r[i_beat_warp];
+  end
+
+  assign o_beat_hold = beat_sys && (sys_state_r != SYS_PASS);
+  assign beat_done   = beat_acq && i_beat_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acq_valid_r <= '0;
+    end else begin
+      if (beat_done) begin
+        acq_valid_r[i_beat_warp] <= 1'b0;
+      end
+      if (acq_set) begin
+        acq_valid_r[acq_set_warp] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acq_set) begin
+      acq_sys_r[acq_set_warp] <= acq_set_sys;
+      acq_tag_r[acq_set_warp] <= acq_set_tag;
+    end
+  end
+
+  // Generation advance. A held response beat goes first, because it stalls
+  // every response of the tile while it waits.
+  assign sys_done = (sys_state_r == SYS_WAIT) && i_sys_acq_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sys_state_r   <= SYS_IDLE;
+      sys_for_rsp_r <= 1'b0;
+      sys_warp_r    <= '0;
+    end else begin
+      case (sys_state_r)
+        SYS_IDLE: begin
+          if (beat_sys) begin
+            sys_state_r   <= SYS_WAIT;
+            sys_for_rsp_r <= 1'b1;
+            sys_warp_r    <= i_beat_warp;
+          end else if (sys_want != '0) begin
+            sys_state_r   <= SYS_WAIT;
+            sys_for_rsp_r <= 1'b0;
+            sys_warp_r    <= first_of(sys_want);
+          end
+        end
+        SYS_WAIT: begin
+          if (i_sys_acq_done) begin
+            sys_state_r <= sys_for_rsp_r ? SYS_PASS : SYS_IDLE;
+          end
+        end
+        SYS_PASS: begin
+          if (beat_done) begin
+            sys_state_r <= SYS_IDLE;
+          end
+        end
+        default: sys_state_r <= SYS_IDLE;
+      endcase
+    end
+  end
+
+  assign o_sys_acq_req = (sys_state_r == SYS_WAIT);
+  assign o_flash = (fence_rsp_valid_r && fence_flash_r) || sys_done || (beat_done && !beat_sys);
+
+  // Release wait, from the cycle a release leaves the port to its response
+  // or to its issue from the parking slot
+  always_comb begin
+    fence_release_done = fence_fire && fence_release_r[fence_pick];
+    fence_wait         = now_r - stamp_r[fence_pick];
+    park_wait          = now_r - stamp_r[park_req.hdr.warp];
+    fence_wait_sat     = saturate(fence_wait);
+    park_wait_sat      = saturate(park_wait);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r           <= '0;
+      release_valid_r <= 1'b0;
+      release_wait_r  <= '0;
+    end else begin
+      now_r           <= now_r + 1'b1;
+      release_valid_r <= fence_release_done || park_done;
+      if (fence_release_done && park_done) begin
+        release_wait_r <= (fence_wait_sat > park_wait_sat) ? fence_wait_sat : park_wait_sat;
+      end else if (fence_release_done) begin
+        release_wait_r <= fence_wait_sat;
+      end else begin
+        release_wait_r <= park_wait_sat;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (flip) begin
+      stamp_r[i_req.hdr.warp] <= now_r;
+    end
+  end
+
+  assign o_release_valid = release_valid_r;
+  assign o_release_wait  = release_wait_r;
+
+`ifndef SYNTHESIS
+  logic   in_warp_busy;
+  logic   flip_into_zero;
+  count_t inc_before;
+  count_t dec_before;
+  logic   fence_slot_free;
+
+  assign in_warp_busy = fence_valid_r[i_req.hdr.warp] || acq_valid_r[i_req.hdr.warp];
+  assign flip_into_zero = count_zero[i_req.hdr.warp][!epoch_r[i_req.hdr.warp]];
+  assign inc_before = count_r[inc_warp][inc_epoch];
+  assign dec_before = count_r[i_cu_rsp_warp][i_cu_rsp_epoch];
+  assign fence_slot_free = !fence_valid_r[i_req.hdr.warp];
+
+  a_flip_into_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flip |-> flip_into_zero)
+  else $error("rl_scope: epoch flipped into a counter that is not zero");
+
+  // The CU issues nothing for a warp that waits on a fence or an acquire
+  a_blocked_warp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> !in_warp_busy)
+  else $error("rl_scope: request from a warp blocked by its fence or acquire");
+
+  a_fence_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_take |-> fence_slot_free)
+  else $error("rl_scope: second fence of one warp");
+
+  a_count_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_inc |-> inc_before != '1)
+  else $error("rl_scope: acknowledgment counter overflow");
+
+  a_count_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_dec |-> dec_before != '0)
+  else $error("rl_scope: acknowledgment without an outstanding store or atomic");
+
+  a_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(park_take && forward_take))
+  else $error("rl_scope: released beat and new request in one cycle");
+
+  a_split_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mid_store_r |-> !park_req_valid)
+  else $error("rl_scope: released beat between the beats of a store");
+
+  a_sys_done_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sys_acq_done |-> o_sys_acq_req)
+  else $error("rl_scope: generation advance done without a request");
+
+  a_sys_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sys_acq_req && !i_sys_acq_done |=> o_sys_acq_req)
+  else $error("rl_scope: generation advance request dropped");
+
+  a_hold_only_at_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (sys_state_r == SYS_PASS) |-> beat_sys)
+  else $error("rl_scope: advance done but the held beat is gone");
+
+  a_held_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_hold |-> !i_beat_take)
+  else $error("rl_scope: held response beat taken");
+`endif
+
+endmodule
