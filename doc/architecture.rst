@@ -3,7 +3,7 @@ Rillet-L2 architecture
 
 Rillet-L2 sits between four compute units and three AXI managers. Each compute
 unit has its own L1 tile (``rl_l1``), a 32 KiB sectored write-through cache that
-will also hold the CU's scope engine. The four tiles reach four L2 banks
+also holds the CU's scope engine (``rl_scope``). The four tiles reach four L2 banks
 (``rl_l2_bank``) through one crossbar (``rl_xbar``). A bank contains its tag
 pipeline (``rl_l2_pipe``) and its miss handling (``rl_l2_mshr``), and will
 contain the atomic ALU. Banks 0 and 1 share DRAM port 0 through one
@@ -13,7 +13,7 @@ contain the atomic ALU. Banks 0 and 1 share DRAM port 0 through one
 
    CU0..CU3 request / response
          |
-   [rl_l1] x4             one tile per CU (scope engine to come)
+   [rl_l1 + rl_scope] x4  one tile per CU
          |  64 B beats        ^ 64 B beats
    [rl_xbar: 16 request VOQs | 16 response queues]
          |
@@ -53,11 +53,12 @@ bank walks its 64 sets after reset to clear the tag state. The top ANDs the
 banks' ``o_init_done`` and the tiles keep ``o_cu_req_ready`` low until then,
 so no request enters before the L2 can take it.
 
-Units still to be built
------------------------
+Rules that settle open cases
+----------------------------
 
-The rules below are fixed now, so that the tests can be planned, and they
-settle cases that the plan left open.
+The rules below settle cases that the plan left open. The scope engine follows
+them already (its design note and the protocol models give the rest), and the
+atomic and system-scope units must follow them when they are built.
 
 Scope engine
    Every release waits for the acknowledgments of its warp's older stores and

@@ -358,8 +358,6 @@ Errors
      - The line's data is lost; no response carries an error
    * - Atomic while the atomic unit is not built
      - One error response, no other effect
-   * - Fence or non-relaxed access while the scope engine is not built
-     - One error response, no other effect
 
 A request is malformed when any of these holds: a reserved opcode, a reserved
 atomic operation, an FP add with ``asize`` 1, scope 3, a warp of 48 or more, an
@@ -600,8 +598,7 @@ word between the two reads returns 0xFFFFFFF0 and then 1, never 2.
 
 An event presented in cycle n is counted at the end of cycle n+1, so a read
 whose setup cycle is n+2 or later includes it. ``RELEASE_WAIT_MAX`` takes a
-reported wait one cycle later than a counter takes an event, and it is 0 until
-the scope engine is built. A ``CNT_CTRL`` write acts from the events of its own
+reported wait one cycle later than a counter takes an event. A ``CNT_CTRL`` write acts from the events of its own
 last access cycle on. The ``FREEZE`` value written applies to those events and
 later ones. With ``CLEAR``, every counter and ``RELEASE_WAIT_MAX`` are 0 at the
 end of the following cycle, the events of the last access cycle are lost, and

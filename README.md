@@ -9,7 +9,8 @@ register block reports errors and counts traffic.
 ```
  CU0..CU3 request (valid/ready) / response (valid)
       |
- [rl_l1] x4           32 KiB, 4-way, 32 B sectors, 32 MSHRs x 8 merges
+ [rl_l1 + rl_scope]   32 KiB, 4-way, 32 B sectors, 32 MSHRs x 8 merges,
+      |  x4           per-warp release and acquire tracking
       |   64 B beats    ^
  [rl_xbar]            16 request VOQs, 16 response queues, age-aware RR
       |                 ^
@@ -29,6 +30,12 @@ register block reports errors and counts traffic.
   write-through no-allocate stores that invalidate, 32 MSHRs with per-sector
   pending, stale and error flags, eight-warp merging, replays by way and a fill
   holding buffer.
+- Scope engine in each tile: per-warp two-epoch store-acknowledgment
+  counters, load ordering by crossbar grant, parked store-releases that let
+  younger accesses pass, fences that block their warp, and workgroup, device
+  and system acquires that clear the L1 and make pending fills stale (a system
+  acquire asks for a generation advance first, which completes at once until
+  the system-scope unit exists).
 - Crossbar: per source and bank virtual output queues with age-aware
   round-robin and whole-request grants, grant reports to the tiles, and
   per-port response queues with credit-based room.
@@ -44,16 +51,15 @@ register block reports errors and counts traffic.
 
 The atomic ALU (`rl_l2_atom`, with its dual-path FP32 and FP16x2 adders) is
 built and tested on its own but not yet connected to the banks, so atomics at
-the ports get an error response. The scope engine (`rl_scope`) and the host
-window with system scope (`rl_sys`) are not built: fences and non-relaxed
-accesses get an error response, the host port stays idle, and the window
-registers have no effect on traffic.
+the ports get an error response. The host window with system scope (`rl_sys`)
+is not built: the host port stays idle, the window registers have no effect on
+traffic, and a system-scope access behaves as a device-scope one.
 
 ## Documents
 
 - `doc/interface.rst`: ports, transfers, memory ordering, errors, reset and
   registers.
-- `doc/architecture.rst` and the unit notes `doc/l1.rst`, `doc/xbar.rst`,
+- `doc/architecture.rst` and the unit notes `doc/l1.rst`, `doc/scope.rst`, `doc/xbar.rst`,
   `doc/l2_pipe.rst`, `doc/l2_mshr.rst`, `doc/l2_atom.rst`.
 - `doc/protocol_models.rst`: the Rumur models and their counterexamples.
 - `doc/design_review.rst`: review findings, fixes and covering tests.
@@ -83,19 +89,19 @@ the machine. `make model` runs the Rumur models (Debian package `rumur`) and
 | --- | --- | --- | --- |
 | L2 hit bandwidth, four-sector bypass loads to resident lines, 20,000 cycles | at least 80% of 256 B/cycle | 90.8% | `make test` (`test_target_hit_bandwidth`) |
 | Miss streaming, 1 MiB read, 200-cycle memory, worse DRAM port data-busy | at least 85% | 100% | `make test` (`test_dr11_streaming_misses`) |
+| Fence latency, last older store acknowledgment to release-fence response, ports 86% busy | at most 4 cycles | 3 cycles (worst of 3,827) | `make test` (`test_target_fence_latency`) |
 | Atomic ALU alone, worst setup slack at the slow corner (loop) | 3.125 ns clock | +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
 | `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 117,693, 6, +1,110 ps | `make synth SYN_DESIGN=rl_l1` |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
 | `rl_mem_mux` synthesized alone | 3.125 ns clock | 3,260, 0, +1,032 ps | `make synth SYN_DESIGN=rl_mem_mux` |
 
 Synthesis figures are before placement, with no wire delay. The hot-address
-atomic and fence-latency targets are not measured yet, because their units are
-not connected.
+atomic target is not measured yet, because the atomic unit is not connected.
 
 ## Known issues
 
-- The scope engine and the system-scope unit are not built, and the atomic
-  unit is not connected to the banks (see Features).
+- The system-scope unit is not built, and the atomic unit is not connected to
+  the banks (see Features).
 - The tests listed in `dv/cocotb/known_failures.txt` fail until those units
   land, each for the reason given there.
 - `rl_l2_bank` does not pass the synthesis flow's memory check: the replay
