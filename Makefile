@@ -11,7 +11,7 @@ RTL_FILES  := $(shell grep -v '^\s*\(#\|$$\)' rtl/rl.f)
 MACRO_VIEW := syn/asap7_macros.sv
 TOP        := rl_top
 
-.PHONY: all ci lint lint-sim lint-syn lint-atom elab test test-top test-model test-units model help
+.PHONY: all ci lint lint-sim lint-syn elab test test-top test-model test-units model help
 
 all: ci
 
@@ -24,7 +24,7 @@ help:
 	@echo "make lint | elab | test | ci | model"
 
 # Lint both shipped builds: simulation models and synthesis macros
-lint: lint-sim lint-syn lint-atom
+lint: lint-sim lint-syn
 
 lint-sim:
 	$(VERILATOR) --lint-only -Wall lint/verilator.vlt $(RTL_FILES) --top-module $(TOP)
@@ -33,13 +33,6 @@ lint-sim:
 lint-syn:
 	$(VERILATOR) --lint-only -Wall -DSYNTHESIS lint/verilator.vlt $(MACRO_VIEW) $(RTL_FILES) --top-module $(TOP)
 	$(SLANG) -q -DSYNTHESIS --top $(TOP) $(MACRO_VIEW) $(RTL_FILES)
-
-# The atomic ALU on its own until the bank instantiates it
-ATOM_FILES := rtl/rl_pkg.sv $(wildcard rtl/l2/rl_l2_atom*.sv)
-
-lint-atom:
-	$(VERILATOR) --lint-only -Wall lint/verilator.vlt $(ATOM_FILES) --top-module rl_l2_atom
-	$(SLANG) -q --top rl_l2_atom $(ATOM_FILES)
 
 # Whole design through Yosys: no latch, loop, undriven or multiply driven net
 elab:

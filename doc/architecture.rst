@@ -5,8 +5,8 @@ Rillet-L2 sits between four compute units and three AXI managers. Each compute
 unit has its own L1 tile (``rl_l1``), a 32 KiB sectored write-through cache that
 also holds the CU's scope engine (``rl_scope``). The four tiles reach four L2 banks
 (``rl_l2_bank``) through one crossbar (``rl_xbar``). A bank contains its tag
-pipeline (``rl_l2_pipe``) and its miss handling (``rl_l2_mshr``), and will
-contain the atomic ALU. Banks 0 and 1 share DRAM port 0 through one
+pipeline (``rl_l2_pipe``), its miss handling (``rl_l2_mshr``) and its atomic
+ALU (``rl_l2_atom``). Banks 0 and 1 share DRAM port 0 through one
 ``rl_mem_mux``, and banks 2 and 3 share DRAM port 1.
 
 ::
@@ -17,7 +17,7 @@ contain the atomic ALU. Banks 0 and 1 share DRAM port 0 through one
          |  64 B beats        ^ 64 B beats
    [rl_xbar: 16 request VOQs | 16 response queues]
          |
-   [rl_l2_bank] x4 = rl_l2_pipe + rl_l2_mshr
+   [rl_l2_bank] x4 = rl_l2_pipe + rl_l2_mshr + rl_l2_atom
          |
    [rl_mem_mux] x2 --- AXI DRAM port 0, 1
 
@@ -57,8 +57,8 @@ Rules that settle open cases
 ----------------------------
 
 The rules below settle cases that the plan left open. The scope engine follows
-them already (its design note and the protocol models give the rest), and the
-atomic and system-scope units must follow them when they are built.
+them already (its design note and the protocol models give the rest), so does
+the atomic unit, and the system-scope unit must follow them when it is built.
 
 Scope engine
    Every release waits for the acknowledgments of its warp's older stores and

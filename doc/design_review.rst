@@ -64,7 +64,7 @@ Findings on the first plan
      - data corruption, target miss
      - Forward only from an atomic in P4 or P5 of the same sector, otherwise
        read the array. Same-sector atomics are exempt from the line hazard.
-     - ``test_dr05_atomic_forwarding``
+     - ``test_dr05_atomic_forwarding``, ``test_target_hot_atomics``
    * - 6
      - The FP32 forwarding loop took about 4.9 ns against 3.125 ns.
      - timing

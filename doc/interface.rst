@@ -296,7 +296,10 @@ store S (or the initial value) when all of the following hold:
   to one line, S was accepted first and S is not a release held in the tile.
 
 The same rules apply to the old value returned by an atomic, which reads as a
-bypass load at the point where it is performed. Atomics to one address are
+bypass load at the point where it is performed. A release or acq_rel atomic is
+performed when the tile releases it, so stores of other warps of its CU that
+were accepted after it can be performed first and its old value can include
+them. Atomics to one address are
 serialized, so the old values they return form one chain in which each atomic
 sees the result of the one before it. A load after a device-scope acquire of
 its warp never returns data older than a store whose release was acknowledged
@@ -356,8 +359,6 @@ Errors
        them gets one error response. A later request fetches again
    * - AXI write error on a write-back
      - The line's data is lost; no response carries an error
-   * - Atomic while the atomic unit is not built
-     - One error response, no other effect
 
 A request is malformed when any of these holds: a reserved opcode, a reserved
 atomic operation, an FP add with ``asize`` 1, scope 3, a warp of 48 or more, an
@@ -587,7 +588,7 @@ Counters
      - W beats on DRAM port n (WVALID and WREADY high)
    * - 0x148 + 8n
      - ``ATOMICS`` n
-     - Atomics performed by bank n (0 until the atomic unit is built)
+     - Atomics performed by bank n
 
 Each counter has its low word at its offset and its high word 4 bytes above.
 A read of a low word also copies the high word of the same counter, taken in

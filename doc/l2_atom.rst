@@ -175,6 +175,71 @@ read, so these inputs will arrive much earlier than that. The netlist has
 9,112 cells. These figures have no wire delay, so the margin has to be checked
 again after placement.
 
+Integration
+-----------
+
+``rl_l2_pipe_data`` instantiates the ALU once per bank, and the bank pipeline
+note describes how atomics move through P0 to P5. Every control input is a
+P4 register or a small decode of one, and the forward decision is taken at P2
+and registered twice, so the integration adds nothing to the loop from
+``result_r`` back to itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Connected to
+   * - ``i_valid``
+     - The pass in P4 is an atomic that was performed (``ACT_ATOMIC``)
+   * - ``i_aop``, ``i_asize``
+     - The P4 descriptor
+   * - ``i_forward``
+     - ``forward`` of the P4 pass, set at P2 when the pass right ahead (now
+       in P5) is a performed atomic on the same line, word and size
+   * - ``i_array_word``
+     - The sector column read at P3, through a sector and a word multiplexer
+       whose selects are P4 registers
+   * - ``i_operand``, ``i_compare``
+     - Two 64-bit registers loaded at P3 from the payload, the compare value
+       from the other sector of the half
+   * - ``o_old``
+     - The response register, placed in the word's lanes
+   * - ``o_result``
+     - Merged into the sector at P5, in front of the macro's write data
+
+The pipeline forwards only from the atomic right ahead. It never relies on the
+register keeping its value over an idle cycle, because by then the older
+atomic has written the array and the next one reads the array instead.
+
+We synthesize ``rl_l2_bank`` with the same flow and time the paths around
+the ALU at the slow corner. The loop is within 11 ps of the stand-alone run.
+The difference comes from mapping the adder inside a larger design, and the
+integration puts no logic in the loop. The array word is now the worst path
+of the pipeline. It starts at the row select of the data macro wrapper and
+passes the wrapper's 4:1 macro multiplexer and the sector and word
+multiplexers before the forward multiplexer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path in ``rl_l2_bank``
+     - Arrival (ps)
+     - Slack (ps)
+   * - ``result_r`` to ``result_r`` (the loop)
+     - 1,664
+     - +1,453
+   * - Macro row select to ``result_r`` through the array word
+     - 2,040
+     - +1,077
+   * - Operand register to ``result_r``
+     - 1,475
+     - +1,642
+   * - ``result_r`` to the data macro's write data (P5 merge)
+     - 384
+     - +2,691
+
+As in the stand-alone run, these figures have no wire delay.
+
 Assertions
 ----------
 

@@ -9,9 +9,10 @@ which owns the AXI ports.
 
 The pipeline is split over five files. ``rl_l2_pipe`` holds P0 to P2, the tag
 array, the pseudo-LRU bits and the response credits. ``rl_l2_pipe_data`` holds
-P3 to P5 with the data and byte-valid arrays. ``rl_l2_pipe_input`` collects
-crossbar beats and keeps the store payloads, ``rl_l2_pipe_replay`` is the
-replay queue, and ``rl_l2_pipe_pkg`` has the types they share.
+P3 to P5 with the data and byte-valid arrays and the atomic ALU
+(``rl_l2_atom``). ``rl_l2_pipe_input`` collects crossbar beats and keeps the
+store and atomic payloads, ``rl_l2_pipe_replay`` is the replay queue, and
+``rl_l2_pipe_pkg`` has the types they share.
 
 Stages
 ------
@@ -26,12 +27,15 @@ P1     Compare the 16 tags. Compare the line and set with every older
 P2     Apply state written by older passes, check hazards and the MSHR
        file, choose a victim and decide. Allocations, merges and MSHR
        releases go to the MSHR file at the end of this cycle.
-P3     Read the data columns and the byte-valid row. Update LRU. Report
-       the outcome to the replay queue and return unused credits.
-P4     Write tag state. Merge store or fill data, send a dirty victim to
-       the write-back buffer, send the first response beat, accept a fill.
-P5     Write merged data and byte-valid bits. Send the second beat of a
-       two-half load. Wake the requests waiting on a fill.
+P3     Read the data columns and the byte-valid row, and an atomic's
+       operands from its payload. Update LRU. Report the outcome to the
+       replay queue and return unused credits.
+P4     Write tag state. Merge store or fill data, run the atomic ALU, send
+       a dirty victim to the write-back buffer, send the first response
+       beat, accept a fill.
+P5     Write merged data and byte-valid bits, with an atomic's new word
+       merged in. Send the second beat of a two-half load. Wake the
+       requests waiting on a fill.
 =====  =================================================================
 
 We write tag state at P4 rather than P3, because a partial store only learns
@@ -48,9 +52,13 @@ Data              4 sector columns of 1,024 x 256 b, row =    ``rl_ram_sp`` each
 Byte valid        1,024 x 128 b, one row per line             ``rl_ram_sp``
 Tags and state    64 x (16 x 42 b), one way written per pass  ``rl_ram_1r1w``
 Pseudo-LRU        64 x 15 b                                   flops
-Replay queue      48 descriptors of 74 b plus 18 b of state   flops
-Store payloads    4 x (1,024 b data + 128 b mask)             flops
+Replay queue      48 descriptors of 77 b plus 18 b of state   flops
+Payloads          4 x (1,024 b data + 128 b mask)             flops
 ================  ==========================================  =====================
+
+The replay descriptors are kept as two arrays, the 33-bit line address and the
+other 44 bits. Synthesis rounds the 48 entries up to 64 and refuses an
+inferred memory of more than 4,096 bits, which one 77-bit array would exceed.
 
 A way keeps a 25-bit tag, per-sector valid, full and dirty bits, a window bit
 and a 4-bit generation. Window and generation are written as zero until the
@@ -67,9 +75,14 @@ two behind it would land on one macro in the same cycle. P0 therefore refuses
 a candidate whose P3 reads overlap the P5 writes reserved by the pass now in
 P2. The reservation is made at issue from the request type (a store writes its
 sectors and the byte-valid row, a fill writes its sectors), so it does not
-depend on P2's decision. A pass that evicts a dirty victim (a load miss or a
-store) reads every column at P3, which P0 could not know, so P2 replays it
-when the pass two ahead writes anything.
+depend on P2's decision. A pass that evicts a dirty victim (a load miss, an
+atomic miss or a store) reads every column at P3, which P0 could not know, so
+P2 replays it when the pass two ahead writes anything.
+
+An atomic reserves a read and a write of its one sector column and no
+byte-valid slot. An atomic that will take its old value from the atomic right
+ahead of it reserves no read (see Atomics), so it can issue while that write
+is two stages ahead.
 
 Responses leave from one register, the first beat loaded at P4 and the second
 at P5. A pass issued one cycle after a two-beat load would collide with that
@@ -105,24 +118,84 @@ P2 takes the first case that applies.
 
 #. A fill always proceeds. Sectors fetched without error become valid and
    full, the others are left as they were.
-#. A load marked with a read error, or an atomic, gets one error beat.
+#. A load or atomic marked with a read error gets one error beat.
 #. A same-line conflict or an older queue entry for the line replays.
 #. A line in the write-back buffer waits for its write response.
-#. A pending MSHR for the line: a load whose missing sectors it does not cover
-   merges them while the MSHR still accepts merges. Either way the request
-   waits for that MSHR. An MSHR whose fill has been installed is no longer
-   pending. The first request that gets here releases it and goes on.
-#. A present line: a load with every sector full hits, and a store writes.
-#. A load that misses sectors of a present line allocates an MSHR on the same
-   way for the span of its missing sectors.
+#. A pending MSHR for the line: a load or atomic whose missing sectors it does
+   not cover merges them while the MSHR still accepts merges. Either way the
+   request waits for that MSHR. An MSHR whose fill has been installed is no
+   longer pending. The first request that gets here releases it and goes on.
+#. A present line: a load with every sector full hits, an atomic whose sector
+   is full is performed, and a store writes.
+#. A load or atomic that misses sectors of a present line allocates an MSHR on
+   the same way for the span of its missing sectors.
 #. Otherwise we need a victim. A store takes it and writes at once, without a
    fetch. If the victim is dirty, the store also reserves a write-back entry
-   (an allocation with no sectors), which needs no free MSHR. A load
+   (an allocation with no sectors), which needs no free MSHR. A load or atomic
    allocates an MSHR for the span of its sectors, and a dirty victim also
    takes a write-back entry.
 
 A request that waits goes back to the replay queue (steps 3 to 5, 7 and 8).
-A load hits when it replays after its fill, and a store never starts a fetch.
+A load hits and an atomic is performed when it replays after its fill, and a
+store never starts a fetch.
+
+Atomics
+-------
+
+An atomic names one word of one sector, and it needs that whole sector full.
+Until it is, P2 treats the atomic like a load: a sector that is invalid or
+only partly valid is fetched through an MSHR, the fill merges only into the
+bytes that are not yet valid, and the atomic waits in the replay queue. Once
+the sector is full, the atomic reads its column at P3, the ALU computes the
+new word at P4, where the old word also goes into the response register, and
+P5 writes the whole sector back with the new word merged in. The tag state
+written at P4 marks the sector dirty. The word's index in its sector (in
+4-byte units) comes from the byte mask at the bank input and travels in the
+descriptor, and the operand and CAS compare value are read from the payload
+at P3 into two 64-bit registers.
+
+The ALU keeps the new word in its result register. When the pass right ahead
+of an atomic is an atomic that was performed on the same word with the same
+size, P2 sets ``forward`` in the pass. At P4 the atomic then takes its old
+word from the result register, and it does not read the array at P3. Its
+sector base is the column's write-data register, which still holds the sector
+of the atomic ahead, and the new word is merged into it after the result
+register at P5. The loop through the ALU therefore stays one cycle and one
+word wide. For example, three FP32 adds to word 5 of sector 1 issued in
+cycles 0, 1 and 2 compute in cycles 4, 5 and 6 and write the sector in cycles
+5, 6 and 7. Only the first reads the array.
+
+We forward only from the pass right ahead, which is in P5 when the atomic is
+in P4. An older atomic has already written its sector, and a store or fill
+may have changed the sector since, so the result register is never used
+again once its atomic has left P5. The line hazard has three exemptions for
+an atomic A at P2, all for a performed atomic on A's word with A's size:
+
+=====  ==================================================================
+Stage  The older atomic does not make A replay when
+=====  ==================================================================
+P3     always, and A forwards from it
+P4     A forwards from the atomic in P3, which followed this one
+P5     always, because its write is done before A reads at P3
+=====  ==================================================================
+
+Any other same-line pass in P3 to P5, including an atomic on another word of
+the sector or an overlapping word of the other size, makes A replay as usual.
+A load or store behind an atomic of its line replays too, and sees the new
+word once it has replayed.
+
+P0 has to know about forwarding at issue, because a forwarded atomic does not
+read and so must not be held back by the P5 write of the pass two ahead. A
+crossbar atomic whose pass in P1 is an atomic on the same line, word and size
+reserves no read, and so does a queued atomic that follows its predecessor
+(see Replay queue). If the pass ahead is not performed after all, the atomic
+meets it as a same-line writer in P3 and replays, so it never needs the read
+it did not reserve. A one-cycle gap between two atomics on one word costs one
+more cycle, because the second one must read the array, and its P3 read would
+meet the first one's P5 write, so it waits one cycle at P0.
+
+``o_atomic_done`` pulses once for every atomic, in the cycle it writes its
+sector at P5, and feeds the bank's ``ATOMICS`` counter.
 
 Victims
 -------
@@ -152,7 +225,10 @@ Where requests meet
 -------------------
 
 Two passes conflict when they are to one line and either of them writes
-(a store, a fill or an atomic). The older pass's own outcome does not matter.
+(a store, a fill or an atomic). The older pass's own outcome does not matter,
+with two exceptions: a performed atomic on the younger atomic's word (see
+Atomics), and, for a queued pass, a pass ahead of it that replayed and is
+queued behind it (see Replay queue).
 
 =============================================  =================================================
 Case                                           Outcome
@@ -163,13 +239,22 @@ Any pass behind a store or fill of its line    Replays, ready at once. The older
 in P3 to P5                                    from P5 before the replay reaches P2.
 Store behind a load of its line in P3 to P5    Replays, and is queued behind the load if the
                                                load waits.
-New request with an entry for its line in      Replays and joins the end of that line's chain.
-the replay queue
+Atomic right behind a performed atomic on its  Takes its old word from the ALU result
+word with its size                             register and does not read the array.
+Atomic behind any other pass of its line in    Replays, ready at once. This includes another
+P3 to P5                                       word of its sector and the overlapping word of
+                                               the other size.
+Load or store behind an atomic of its line     Replays, ready at once, and sees the new word.
+in P3 to P5
+New request with a waiting entry for its line  Replays and joins the end of that line's chain.
+in the replay queue
+Queued pass behind a new request or a          Goes on. Those passes joined the chain behind
+follower of its line that replayed             it.
 Request to a line that an older load or        Replays. The victim line is compared with
 store is evicting in P3 to P5                  every request at P2.
 Request to a line in the write-back buffer     Waits for that entry's write response.
-Request to a line with a pending MSHR          Load merges missing sectors if allowed, then
-                                               every request waits for the fill.
+Request to a line with a pending MSHR          Load or atomic merges missing sectors if
+                                               allowed, then every request waits for the fill.
 Miss whose only free way is used by an older   Replays, ready at once.
 pass
 Load miss with every MSHR busy, or a dirty     Waits for the next MSHR or write-back release.
@@ -192,15 +277,15 @@ The queue holds ``L2_REPLAY`` (48) descriptors. An entry carries the request
 header, its tile and its payload index, a wait cause (none, an MSHR index, a
 write-back index, or any release), an error flag, and a link to the entry
 ahead of it on the same line. Entries of one line form a chain in arrival
-order, and only the head of a chain is released. An entry stays in place while
-it is issued, and P3 either frees it or gives it a new cause. A replay that
-fails again therefore keeps its position, so a younger request to the line can
-never overtake it.
+order, and only the head of a chain is released, apart from the followers
+below. An entry stays in place while it is issued, and P3 either frees it or
+gives it a new cause. A replay that fails again therefore keeps its position,
+so a younger request to the line can never overtake it.
 
 An entry becomes ready when its cause clears:
 
-* the fill of its MSHR installed at P5 (a load whose sectors had a read
-  error is marked to answer with an error instead),
+* the fill of its MSHR installed at P5 (a load or atomic whose sectors had a
+  read error is marked to answer with an error instead),
 * a write response for its write-back entry,
 * any MSHR release or write-back release for a resource wait.
 
@@ -211,6 +296,28 @@ matches.
 
 Among ready chain heads whose tile has credits and whose slots are free, a
 round-robin pointer picks one a cycle.
+
+An atomic whose predecessor in the chain was released in the previous cycle
+(the pass now in P1), and which names the same word with the same size, is
+ready at once as a follower. It reserves no read and takes its predecessor's
+result at P4. If the predecessor replays, the follower meets it in P3 and
+replays too, and keeps its place. Followers let a chain of atomics on one
+word drain at one a cycle. Without them the chain would move one entry every
+four cycles, while every new atomic to the line joins it, so a hot word would
+never leave the queue.
+
+The P1 lookup leaves out entries that are in flight. Such an entry is seen by
+the P2 hazard checks while it is in P3 to P5, and if it replays it is back in
+the lookup before any later request reaches P1. Counting it would send every
+request right behind the last entry of a chain to the queue again.
+
+A queued pass is not held back by a pass ahead of it that replayed and sits
+behind it in its chain. That is any new request of the line that replayed,
+because it joined the chain tail while our entry was there, and a follower in
+P4 or P5, whose predecessor is ahead of it in the pipeline. A failed follower
+in P3 can be the pass's own predecessor, so it still counts. Without this, a
+head and its follower that replay once would keep replaying, the head meeting
+the failed follower in P5 every time it comes back.
 
 The bank input takes a new beat only while at least five entries are free.
 At most two beats in the input FIFO and three new requests in P1 to P3 can
@@ -225,7 +332,14 @@ and one request a cycle can flow. Store and atomic beats go into one of
 written as soon as an entry is free, and the request is offered to P0 once
 its last beat is at the head. Loads never wait for a payload entry, but they
 can wait behind a store at the head of the FIFO. A payload entry is freed at
-P4 of the pass that writes it, or of the error response of an atomic.
+P4 of the pass that writes it (a store or an atomic), or of the error
+response of an atomic. P0 can take the entry freed in the same cycle, because
+P4 reads it before the clock edge. A stream of atomics holds four entries
+(P1 to P4), so without this it would stop for a cycle after every fourth.
+
+The input also takes the word index of an atomic from its byte mask. The tile
+has already answered malformed atomics, so an assertion checks that an atomic
+arriving here names one aligned word of its size in its one sector.
 
 Fills and read errors
 ---------------------
@@ -234,9 +348,9 @@ The pipeline takes a fill from ``o_fill`` at P0 but accepts it only at P4,
 where the fill data is merged. Only one fill is in P1 to P4 at a time. The
 merge keeps every byte that is already valid (a full sector, or the
 byte-valid bits of a partial one), so dirty bytes survive. A sector fetched
-with an error installs nothing. Every queued load waiting on that MSHR whose
-sectors include it answers once with ``err`` and no data, and is not
-refetched.
+with an error installs nothing. Every queued load or atomic waiting on that
+MSHR whose sectors include it answers once with ``err`` and no data, and is
+not refetched. An atomic answered that way has no effect.
 
 The MSHR is not freed when the fill is installed. It stays valid, and keeps
 its way in ``o_lookup_held_ways``, until the first request to the line gets
@@ -255,8 +369,13 @@ Known limits
 Entries of one line are released one at a time, so several loads waiting on
 one fill finish about four cycles apart. Only the first of them is sure to
 find the line, and a later one can miss again if the line was evicted in
-between. Atomics get one error beat until
-``rl_l2_atom`` is built.
+between. Only atomics on one word follow each other. A chain that mixes words
+or sizes, or that has a load or store in it, still drains at one entry every
+four cycles, and new requests to the line join it meanwhile.
+
+An atomic forwards only from the pass right ahead of it. Atomics on one word
+that arrive with a one-cycle gap cost two cycles each, and a hot word shared
+with other traffic to its line runs well below one atomic a cycle.
 
 Unit tests
 ----------
@@ -268,7 +387,9 @@ on the read address channel, and can add a fixed latency per burst on top.
 Read errors are injected by sector, and ``--seed`` sets the Python random
 seed (1 by default). The model is a byte image of memory
 updated in the order the bank accepts requests, which is exact because the
-bank keeps that order per line.
+bank keeps that order per line. Atomics take their new values from the ALU's
+own model (``dv/unit/atom/atom_model.py``, with softfloatpy for the FP adds),
+and every atomic's returned old word is checked against the image.
 
 ============================  =============================================
 Test                          Covers
@@ -284,11 +405,33 @@ test_victim_in_use            Store hit on the only free way followed by a
 test_set_thrash               17 to 32 misses to one set waiting together,
                               no line fetched twice, then mixed traffic
 test_read_errors              Error beats, err responses, error event
-test_atomic_error             Atomics answered with one error beat
+test_atomic_ops               Every operation in both sizes, on cold, full
+                              and partly valid lines, CAS that match and
+                              CAS that do not
+test_atomic_chain             32 back-to-back atomics on one word for every
+                              operation and size, at least 90% of them
+                              forwarded
+test_atomic_mixed_words       Word 0, word 1, word 0 of one sector, and
+                              32-bit and overlapping 64-bit words, on
+                              consecutive cycles
+test_atomic_partial_sector    Atomics on an invalid sector, on a sector with
+                              stored bytes inside the word, on a cold line,
+                              and on two sectors of one missing line
+test_atomic_store_between     Atomic, store to its sector, two more atomics
+                              on the word, back to back
+test_atomic_dirty_evict_cas   CAS on a dirty partial sector right behind the
+                              load that evicts its line, and on dirty partial
+                              sectors of lines that stay, then the DRAM image
+test_atomic_hot_mix           4,000 requests on four lines, 70% of them
+                              atomics on a few words, with credit delays,
+                              partial stores and evicting misses
+test_atomic_throughput        1,500 FP32 adds to one word from four tiles,
+                              one a cycle from a cold start, at least 0.9 a
+                              cycle after the first 100
 test_replay_pressure          600 mixed requests at 60-cycle latency, the
                               replay queue full
-test_random_mix               3,000 loads, stores and atomics on 40 lines in
-                              two sets
+test_random_mix               3,000 loads, stores and atomics (8%) on 40
+                              lines in two sets
 test_hit_bandwidth            Four-sector hits at 2 cycles each, one-sector
                               hits at 1 cycle each (10% margin)
 test_store_dirty_victim       Sixteen dirty partial lines in a set, then
@@ -313,5 +456,15 @@ from the first R beat to the last.
 Requester           Lines in flight per bank  R data busy
 ==================  ========================  ===========
 Unlimited           30.8                      1.000
-25 loads per bank   23.0                      0.865
+25 loads per bank   23.4                      0.865
 ==================  ========================  ===========
+
+The atomic tests measure these figures with seed 1.
+
+=============================================  ==========================
+Figure                                         Result
+=============================================  ==========================
+Same-word FP32 adds, four tiles, cold start    1.000 atomics a cycle over
+                                               1,400 cycles
+Atomics forwarded in test_atomic_chain         682 of 704
+=============================================  ==========================

@@ -155,8 +155,9 @@ scoreboard. The tests in ``test_top.py`` are:
    * - ``test_scoped_requests``
      - Fences and non-relaxed accesses of every scope mixed with relaxed
        loads, checked against the ordering rules
-   * - ``test_atomic_not_built``
-     - Every atomic operation and size
+   * - ``test_atomic_operations``
+     - Every atomic operation and size among loads and stores, checked against
+       the ordering rules
    * - ``test_reset_mshr_full``
      - Each CU has 32 lines missing with eight warps merged on each (1,024
        loads) when reset is asserted. No response follows, and the lines read

@@ -16,6 +16,9 @@ rtl/l1/rl_scope.sv
 rtl/l1/rl_l1_core.sv
 rtl/l1/rl_l1.sv
 rtl/l2/rl_l2_pipe_pkg.sv
+rtl/l2/rl_l2_atom_int.sv
+rtl/l2/rl_l2_atom_fadd.sv
+rtl/l2/rl_l2_atom.sv
 rtl/l2/rl_l2_wb.sv
 rtl/l2/rl_l2_mshr.sv
 rtl/l2/rl_l2_pipe_input.sv

@@ -172,6 +172,7 @@ module rl_top
   err_evt_t [N_CU-1:0]                tile_err;
   logic [N_BANK-1:0]                  bank_err_valid;
   err_evt_t [N_BANK-1:0]              bank_err;
+  logic [N_BANK-1:0]                  bank_atomic_done;
   logic [N_CU-1:0]                    tile_sys_acq_req;
   logic [N_CU-1:0]                    tile_sys_acq_done;
   logic [N_CU-1:0]                    tile_release_valid;
@@ -264,33 +265,34 @@ module rl_top
     rl_l2_bank #(
       .BANK(bank)
     ) u_bank (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .o_init_done (bank_init_done[bank]),
-      .i_req_valid (bank_req_valid[bank]),
-      .i_req       (bank_req[bank]),
-      .o_req_ready (bank_req_ready[bank]),
-      .o_rsp_room  (bank_rsp_room[bank]),
-      .o_rsp_valid (bank_rsp_valid[bank]),
-      .o_rsp       (bank_rsp[bank]),
-      .i_rsp_credit(bank_rsp_credit[bank]),
-      .o_ar_valid  (bank_ar_valid[bank]),
-      .o_ar        (bank_ar[bank]),
-      .i_ar_ready  (bank_ar_ready[bank]),
-      .i_r_valid   (bank_r_valid[bank]),
-      .i_r         (port_r[bank/2]),
-      .o_r_ready   (bank_r_ready[bank]),
-      .o_aw_valid  (bank_aw_valid[bank]),
-      .o_aw        (bank_aw[bank]),
-      .i_aw_ready  (bank_aw_ready[bank]),
-      .o_w_valid   (bank_w_valid[bank]),
-      .o_w         (bank_w[bank]),
-      .i_w_ready   (bank_w_ready[bank]),
-      .i_b_valid   (bank_b_valid[bank]),
-      .i_b         (port_b[bank/2]),
-      .o_b_ready   (bank_b_ready[bank]),
-      .o_err_valid (bank_err_valid[bank]),
-      .o_err       (bank_err[bank])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_init_done   (bank_init_done[bank]),
+      .i_req_valid   (bank_req_valid[bank]),
+      .i_req         (bank_req[bank]),
+      .o_req_ready   (bank_req_ready[bank]),
+      .o_rsp_room    (bank_rsp_room[bank]),
+      .o_rsp_valid   (bank_rsp_valid[bank]),
+      .o_rsp         (bank_rsp[bank]),
+      .i_rsp_credit  (bank_rsp_credit[bank]),
+      .o_atomic_done (bank_atomic_done[bank]),
+      .o_ar_valid    (bank_ar_valid[bank]),
+      .o_ar          (bank_ar[bank]),
+      .i_ar_ready    (bank_ar_ready[bank]),
+      .i_r_valid     (bank_r_valid[bank]),
+      .i_r           (port_r[bank/2]),
+      .o_r_ready     (bank_r_ready[bank]),
+      .o_aw_valid    (bank_aw_valid[bank]),
+      .o_aw          (bank_aw[bank]),
+      .i_aw_ready    (bank_aw_ready[bank]),
+      .o_w_valid     (bank_w_valid[bank]),
+      .o_w           (bank_w[bank]),
+      .i_w_ready     (bank_w_ready[bank]),
+      .i_b_valid     (bank_b_valid[bank]),
+      .i_b           (port_b[bank/2]),
+      .o_b_ready     (bank_b_ready[bank]),
+      .o_err_valid   (bank_err_valid[bank]),
+      .o_err         (bank_err[bank])
     );
   end
 
@@ -448,7 +450,7 @@ module rl_top
     .i_cu_rsp_valid  (o_cu_rsp_valid),
     .i_dram_r_beat   (dram_r_beat),
     .i_dram_w_beat   (dram_w_beat),
-    .i_atomic_done   ('0),
+    .i_atomic_done   (bank_atomic_done),
     .i_release_valid (tile_release_valid),
     .i_release_wait  (tile_release_wait)
   );

@@ -48,7 +48,7 @@ AXI_SIZE_32B = 5
 
 # Scope engine and atomic unit presence
 SCOPE_ENGINE_BUILT = True
-ATOMIC_UNIT_BUILT = False
+ATOMIC_UNIT_BUILT = True
 
 
 def line_of(la):

@@ -562,16 +562,17 @@ class MemoryModel:
 
     # Candidates
 
-    def _scan(self, log, cu, accept, bound, limit, floor, want, warp=None):
+    def _scan(self, log, cu, accept, bound, limit, floor, want, warp=None, held=False):
         """Candidate writes of a read of the sector by CU cu (warp warp), accepted at accept,
-        whose must-see bound is bound, for data presented at cycle limit."""
+        whose must-see bound is bound, for data presented at cycle limit. A held reader is a
+        release atomic, which the tile can hold while other warps' writes pass it."""
         cands = []
         groups = []
         for writer, entries in log.by_cu.items():
             if not entries:
                 continue
             own = writer == cu
-            top = bisect_left(entries, accept if own else limit, key=_ACCEPT)
+            top = bisect_left(entries, limit if (held or not own) else accept, key=_ACCEPT)
             open_lanes = want
             warp_lanes = {}
             for index in range(top - 1, -1, -1):
@@ -579,6 +580,17 @@ class MemoryModel:
                 write = entry.write
                 respond = write.respond
                 seen = respond is not None and respond < bound
+                if own and held and entry.accept >= accept:
+                    if write.warp == warp:
+                        continue
+                    lanes = entry.lanes & open_lanes
+                    if lanes:
+                        cands.append((entry, lanes))
+                        if seen or write.uid in floor:
+                            groups.append((lanes, entry.accept))
+                            open_lanes &= ~entry.lanes
+                            warp_lanes[write.warp] = warp_lanes.get(write.warp, 0) | entry.lanes
+                    continue
                 if write.release:
                     # Other warps of a CU can pass a release write that its tile still
                     # holds, so only the same warp's younger writes are known to follow
@@ -608,6 +620,10 @@ class MemoryModel:
         for lanes, _ in groups:
             covered |= lanes
         return _Scan(log, cands, groups, want & ~covered)
+
+    @staticmethod
+    def _held(access):
+        return access.write is not None and access.write.release
 
     def _prune(self, log):
         """Drop writes that no present or future read can return any more."""
@@ -666,10 +682,10 @@ class MemoryModel:
         if whole and self._wait_for_unanswered(access, log, cycle, observed, want, what):
             return None
         if region is None:
-            scan = self._scan(log, access.cu, access.accept, bound, cycle, access.floor, want, access.warp)
+            scan = self._scan(log, access.cu, access.accept, bound, cycle, access.floor, want, access.warp, self._held(access))
             matched, pending = scan.match(observed, want)
         else:
-            scan = self._scan(log, access.cu, access.accept, bound, bound, access.floor, want, access.warp)
+            scan = self._scan(log, access.cu, access.accept, bound, bound, access.floor, want, access.warp, self._held(access))
             matched, pending = scan.match(observed, want)
             more, waiting = region.match(observed, want, scan.unknown)
             matched |= more
@@ -677,7 +693,7 @@ class MemoryModel:
         bad = want & ~matched
         if bad & ~pending:
             if region is not None:
-                scan = self._scan(log, access.cu, access.accept, bound, cycle, access.floor, want, access.warp)
+                scan = self._scan(log, access.cu, access.accept, bound, cycle, access.floor, want, access.warp, self._held(access))
             lane = first_lane(bad & ~pending)
             allowed = sorted(value for value in scan.allowed(lane) if value is not None)
             shown = ", ".join(f"{value:#04x}" for value in allowed[:16])

@@ -506,7 +506,7 @@ async def test_scoped_requests(dut):
 
 
 @cocotb.test()
-async def test_atomic_not_built(dut):
+async def test_atomic_operations(dut):
     env = await setup(dut, 21, latency=10)
     rng = env.rng
     lines = lines_from(0xC000, 4)

@@ -1,4 +1,4 @@
-// One L2 bank: the tag pipeline and its MSHR file
+// One L2 bank: the tag pipeline with its atomic ALU, and the MSHR file
 module rl_l2_bank
   import rl_pkg::*;
 #(
@@ -14,6 +14,7 @@ module rl_l2_bank
     output logic                o_rsp_valid,
     output xrsp_t               o_rsp,
     input  logic     [N_CU-1:0] i_rsp_credit,
+    output logic                o_atomic_done,
     output logic                o_ar_valid,
     output axi_ax_t             o_ar,
     input  logic                i_ar_ready,
@@ -73,6 +74,7 @@ module rl_l2_bank
       .o_rsp_valid           (o_rsp_valid),
       .o_rsp                 (o_rsp),
       .i_rsp_credit          (i_rsp_credit),
+      .o_atomic_done         (o_atomic_done),
       .o_lookup_laddr        (lookup_laddr),
       .i_lookup_mshr_hit     (lookup_mshr_hit),
       .i_lookup_mshr_idx     (lookup_mshr_idx),

@@ -20,6 +20,7 @@ module rl_l2_pipe
     output logic                        o_rsp_valid,
     output xrsp_t                       o_rsp,
     input  logic        [     N_CU-1:0] i_rsp_credit,
+    output logic                        o_atomic_done,
     // MSHR file
     output logic        [  LADDR_W-1:0] o_lookup_laddr,
     input  logic                        i_lookup_mshr_hit,
@@ -78,18 +79,22 @@ module rl_l2_pipe
   logic       [    RQ_IDX_W-1:0] rq_pick_idx;
   l2_desc_t                      rq_pick_desc;
   logic                          rq_pick_err;
+  logic                          rq_pick_follow;
   logic                          rq_take;
   logic                          rq_upd_valid;
   logic                          rq_upd_done;
   logic       [L2_PAYLOAD_W-1:0] pl_rd_idx;
   logic       [      LINE_W-1:0] pl_rd_data;
   logic       [  LINE_BYTES-1:0] pl_rd_mask;
+  logic       [L2_PAYLOAD_W-1:0] pl_op_idx;
+  logic       [      LINE_W-1:0] pl_op_data;
   logic                          pl_free_valid;
 
   // P0
   logic                          fill_busy;
   l2_resv_t                      fill_resv;
   l2_resv_t                      in_resv;
+  logic                          in_chain;
   logic       [    N_SECTOR-1:0] busy_cols;
   logic                          busy_bv;
   logic                          busy_rsp;
@@ -172,6 +177,8 @@ module rl_l2_pipe
       .i_rd_idx    (pl_rd_idx),
       .o_rd_data   (pl_rd_data),
       .o_rd_mask   (pl_rd_mask),
+      .i_op_idx    (pl_op_idx),
+      .o_op_data   (pl_op_data),
       .i_free_valid(pl_free_valid),
       .i_free_idx  (p4_r.desc.pidx)
   );
@@ -195,7 +202,11 @@ module rl_l2_pipe
       .o_pick_idx        (rq_pick_idx),
       .o_pick_desc       (rq_pick_desc),
       .o_pick_err        (rq_pick_err),
+      .o_pick_follow     (rq_pick_follow),
       .i_pick_take       (rq_take),
+      .i_p1_valid        (p1_r.valid && p1_r.queued && !p1_r.qerr),
+      .i_p1_idx          (p1_r.qidx),
+      .i_p1_desc         (p1_r.desc),
       .i_upd_valid       (rq_upd_valid),
       .i_upd_new         (!p3_r.queued),
       .i_upd_idx         (p3_r.qidx),
@@ -252,13 +263,24 @@ module rl_l2_pipe
     fill_resv.wr_cols = i_fill.sectors;
     fill_resv.writer  = 1'b1;
     in_resv           = resv_of(in_desc.hdr.op, in_desc.hdr.sectors, 1'b0);
+    if (in_chain) begin
+      in_resv.rd_cols = '0;
+    end
   end
+
+  // An atomic right behind one on the same word will take its old value from
+  // the ALU register, so it reserves no read and can follow the write of the
+  // atomic two ahead. If the one ahead does not complete, P2 replays this one.
+  assign in_chain = p1_r.valid && !p1_r.fill && !p1_r.qerr
+                    && (p1_r.desc.hdr.laddr == in_desc.hdr.laddr) && same_word(
+      p1_r.desc, in_desc
+  );
 
   // A P3 read may not meet the P5 write of the pass two ahead, and a first
   // response beat may not meet the second beat of the pass one ahead
   assign busy_cols = p2_r.valid ? p2_r.resv.wr_cols : '0;
-  assign busy_bv   = p2_r.valid && p2_r.resv.wr_bv;
-  assign busy_rsp  = p1_r.valid && (p1_r.resv.beats == 2'd2);
+  assign busy_bv = p2_r.valid && p2_r.resv.wr_bv;
+  assign busy_rsp = p1_r.valid && (p1_r.resv.beats == 2'd2);
 
   function automatic logic slot_free(input logic [N_SECTOR-1:0] rd_cols, input logic rd_bv,
                                      input logic [1:0] beats, input logic [N_SECTOR-1:0] cols,
@@ -301,7 +323,11 @@ module rl_l2_pipe
       issue.qidx   = rq_pick_idx;
       issue.qerr   = rq_pick_err;
       issue.desc   = rq_pick_desc;
+      issue.follow = rq_pick_follow;
       issue.resv   = resv_of(rq_pick_desc.hdr.op, rq_pick_desc.hdr.sectors, rq_pick_err);
+      if (rq_pick_follow) begin
+        issue.resv.rd_cols = '0;
+      end
     end else begin
       issue.desc = in_desc;
       issue.resv = in_resv;
@@ -398,6 +424,10 @@ module rl_l2_pipe
     logic     [N_SECTOR-1:0] sectors;
     logic                    is_load;
     logic                    is_store;
+    logic                    is_atomic;
+    logic     [         2:0] chain;
+    logic     [         2:0] exempt;
+    logic                    forward;
     logic     [ L2_WAYS-1:0] any_valid;
     logic     [ L2_WAYS-1:0] any_dirty;
     logic     [ L2_WAYS-1:0] present_vec;
@@ -429,8 +459,9 @@ module rl_l2_pipe
 
     laddr    = p2_r.desc.hdr.laddr;
     sectors  = p2_r.desc.hdr.sectors;
-    is_load  = p2_r.desc.hdr.op == OP_LOAD;
-    is_store = p2_r.desc.hdr.op == OP_STORE;
+    is_load   = p2_r.desc.hdr.op == OP_LOAD;
+    is_store  = p2_r.desc.hdr.op == OP_STORE;
+    is_atomic = p2_r.desc.hdr.op == OP_ATOMIC;
 
     for (int unsigned way = 0; way < L2_WAYS; way++) begin
       any_valid[way] = p2_ways[way].valid != '0;
@@ -443,11 +474,35 @@ module rl_l2_pipe
     missing       = present ? (sectors & ~hit_state.full) : sectors;
     merge_sectors = missing & ~i_lookup_mshr_sectors;
 
-    // Same-line passes ahead of us, and lines they are evicting
-    conflict      = 1'b0;
-    in_use        = '0;
+    // Atomics on our word ahead of us. The one in P3 hands its result over
+    // at P4. One in P4 is harmless only behind that hand-over, since our P3
+    // read would miss its write, and one in P5 has written by our P3 read.
     for (int unsigned stage = 0; stage < 3; stage++) begin
-      if (older[stage].valid && older_line[stage]
+      chain[stage] = older[stage].valid && older_line[stage] && (older[stage].act == ACT_ATOMIC)
+                     && same_word(older[stage].desc, p2_r.desc);
+    end
+    forward   = chain[0];
+    exempt[0] = chain[0];
+    exempt[1] = chain[1] && chain[0];
+    exempt[2] = chain[2];
+
+    // A queued pass is not held up by a pass ahead of it that replayed and
+    // sits behind it in its line's chain: a new request, which joined the
+    // chain tail, or a follower in P4 or P5 (in P3 it may be our own
+    // predecessor). Otherwise a head and its follower that both replay once
+    // keep replaying, the head meeting the failed follower in P5 every time.
+    for (int unsigned stage = 0; stage < 3; stage++) begin
+      if (p2_r.queued && (older[stage].act == ACT_REPLAY)
+          && (!older[stage].queued || (older[stage].follow && (stage != 0)))) begin
+        exempt[stage] = 1'b1;
+      end
+    end
+
+    // Same-line passes ahead of us, and lines they are evicting
+    conflict = 1'b0;
+    in_use   = '0;
+    for (int unsigned stage = 0; stage < 3; stage++) begin
+      if (older[stage].valid && older_line[stage] && !exempt[stage]
           && (older[stage].writer || p2_r.resv.writer)) begin
         conflict = 1'b1;
       end
@@ -485,6 +540,7 @@ module rl_l2_pipe
     decide.desc          = p2_r.desc;
     decide.queued        = p2_r.queued;
     decide.qidx          = p2_r.qidx;
+    decide.follow        = p2_r.follow;
     decide.writer        = p2_r.resv.writer;
     decide.credit_ret    = p2_r.resv.beats;
     decide.mshr          = p2_r.mshr;
@@ -514,8 +570,8 @@ module rl_l2_pipe
       decide.tw_state.valid = p2_ways[p2_r.fill_way].valid | ok;
       decide.tw_state.full  = p2_ways[p2_r.fill_way].full | ok;
       decide.fill_err       = p2_r.fill_err;
-    end else if (p2_r.qerr || !(is_load || is_store)) begin
-      // Read error on a sector we waited for, or an atomic without its unit
+    end else if (p2_r.qerr || !(is_load || is_store || is_atomic)) begin
+      // Read error on a sector we waited for
       decide.act   = ACT_RSP_ERR;
       decide.beats = 2'd1;
     end else if (conflict || (!p2_r.queued && p2_cam_hit_r)) begin
@@ -528,13 +584,26 @@ module rl_l2_pipe
     end else if (i_lookup_mshr_hit && !mshr_installed) begin
       decide.wait_kind = WAIT_MSHR;
       decide.wait_idx  = WAIT_IDX_W'(i_lookup_mshr_idx);
-      if (is_load && i_lookup_mshr_merge_ok && (merge_sectors != '0)) begin
+      if ((is_load || is_atomic) && i_lookup_mshr_merge_ok && (merge_sectors != '0)) begin
         decide.act    = ACT_MERGE;
         o_merge_valid = 1'b1;
       end else begin
         decide.act = ACT_REPLAY;
       end
-    end else if (present && (!is_load || (missing == '0))) begin
+    end else if (present && is_atomic && (missing == '0)) begin
+      // Atomic on a full sector, read at P3 unless its old word is forwarded
+      decide.act            = ACT_ATOMIC;
+      decide.way            = hit_way;
+      decide.access         = 1'b1;
+      decide.lru_touch      = 1'b1;
+      decide.beats          = 2'd1;
+      decide.forward        = forward;
+      decide.rd_cols        = forward ? '0 : sectors;
+      decide.wr_cols        = sectors;
+      decide.tw_valid       = 1'b1;
+      decide.tw_state       = hit_state;
+      decide.tw_state.dirty = hit_state.dirty | sectors;
+    end else if (present && (is_store || (missing == '0))) begin
       // Hit: loads read their sectors, stores read, merge and write back
       decide.act       = is_load ? ACT_LOAD_HIT : ACT_STORE;
       decide.way       = hit_way;
@@ -554,7 +623,7 @@ module rl_l2_pipe
         decide.tw_state.dirty = hit_state.dirty | sectors;
       end
     end else if (present) begin
-      // Load into a present line with sectors missing
+      // Load or atomic into a present line with sectors missing
       decide.wait_kind = WAIT_RESOURCE;
       if (!i_mshr_free) begin
         decide.act = ACT_REPLAY;
@@ -618,7 +687,7 @@ module rl_l2_pipe
       o_alloc.way           = victim;
       o_alloc.wb            = 1'b1;
     end else begin
-      // Load miss on a new line
+      // Load or atomic miss on a new line
       decide.act          = ACT_MISS;
       decide.way          = victim;
       decide.access       = 1'b1;
@@ -713,7 +782,9 @@ module rl_l2_pipe
   );
 
   // P3 to P5 data side
-  assign pl_free_valid = p4_r.valid && ((p4_r.act == ACT_STORE) || (p4_r.act == ACT_RSP_ERR))
+  assign pl_free_valid = p4_r.valid
+                         && ((p4_r.act == ACT_STORE) || (p4_r.act == ACT_ATOMIC)
+                             || (p4_r.act == ACT_RSP_ERR))
                          && ((p4_r.desc.hdr.op == OP_STORE) || (p4_r.desc.hdr.op == OP_ATOMIC));
 
   rl_l2_pipe_data u_data (
@@ -725,6 +796,8 @@ module rl_l2_pipe
       .o_pl_idx       (pl_rd_idx),
       .i_pl_data      (pl_rd_data),
       .i_pl_mask      (pl_rd_mask),
+      .o_op_idx       (pl_op_idx),
+      .i_op_data      (pl_op_data),
       .i_fill_data    (i_fill.data),
       .o_p4_state     (p4_state),
       .o_wb_data_valid(o_wb_data_valid),
@@ -732,6 +805,9 @@ module rl_l2_pipe
       .o_rsp_valid    (o_rsp_valid),
       .o_rsp          (o_rsp)
   );
+
+  // One pulse per atomic performed, as it writes its sector
+  assign o_atomic_done     = p5_r.valid && (p5_r.act == ACT_ATOMIC);
 
   // Fill accepted at P4 and installed at P5. Its MSHR, and with it the way,
   // stays held until the first request to the line is past P2. Freeing it at
@@ -757,6 +833,13 @@ module rl_l2_pipe
 
 `ifndef SYNTHESIS
   logic [N_CU-1:0] credit_range_ok;
+  logic [     2:0] fill_atomic_ahead;
+
+  assign fill_atomic_ahead = {
+    p5_r.valid && p2_same_line_r[OLD_P5] && (p5_r.act == ACT_ATOMIC),
+    p4_r.valid && p2_same_line_r[OLD_P4] && (p4_r.act == ACT_ATOMIC),
+    p3_r.valid && p2_same_line_r[OLD_P3] && (p3_r.act == ACT_ATOMIC)
+  };
 
   always_comb begin
     for (int unsigned cu = 0; cu < N_CU; cu++) begin
@@ -822,6 +905,29 @@ module rl_l2_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p2_r.valid && p2_r.fill |-> !(p3_r.valid && p2_same_line_r[OLD_P3] && (p3_r.act == ACT_STORE)))
   else $error("rl_l2_pipe: store ahead of a fill to its line");
+
+  a_fill_no_atomic_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p2_r.valid && p2_r.fill |-> (fill_atomic_ahead == '0))
+  else $error("rl_l2_pipe: atomic ahead of a fill to its line");
+
+  a_atomic_full_sector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide.valid && (decide.act == ACT_ATOMIC)
+    |-> ((decide.tw_state.full & decide.desc.hdr.sectors) == decide.desc.hdr.sectors))
+  else $error("rl_l2_pipe: atomic on a sector that is not full");
+
+  a_atomic_read_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide.valid && (decide.act == ACT_ATOMIC) |-> ((decide.rd_cols & ~p2_r.resv.rd_cols) == '0))
+  else $error("rl_l2_pipe: atomic reads a column it did not reserve");
+
+  a_atomic_one_sector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p2_r.valid && !p2_r.fill && (p2_r.desc.hdr.op == OP_ATOMIC) |-> $onehot(
+      p2_r.desc.hdr.sectors
+  ))
+  else $error("rl_l2_pipe: atomic without exactly one sector");
 
   a_one_present_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_r.valid && !p2_r.fill |-> $onehot0(

@@ -1,7 +1,8 @@
 // Data side of the L2 bank pipeline (P3 to P5). P3 reads the sector columns
-// and the byte-valid row, P4 merges store and fill data, hands victims to the
-// write-back buffer and sends the first response beat, and P5 writes the
-// merged sectors back and sends the second beat of a two-half load.
+// and the byte-valid row, P4 merges store and fill data, runs the atomic ALU,
+// hands victims to the write-back buffer and sends the first response beat,
+// and P5 writes the merged sectors back, with an atomic's new word merged from
+// the ALU register, and sends the second beat of a two-half load.
 module rl_l2_pipe_data
   import rl_pkg::*;
   import rl_l2_pipe_pkg::*;
@@ -19,6 +20,9 @@ module rl_l2_pipe_data
     input  logic        [      LINE_W-1:0] i_pl_data,
     input  logic        [  LINE_BYTES-1:0] i_pl_mask,
     input  logic        [      LINE_W-1:0] i_fill_data,
+    // Atomic operands used at P3
+    output logic        [L2_PAYLOAD_W-1:0] o_op_idx,
+    input  logic        [      LINE_W-1:0] i_op_data,
     // Tag state written at P4, with store fullness resolved
     output l2_way_t                        o_p4_state,
     // Dirty victim
@@ -30,14 +34,17 @@ module rl_l2_pipe_data
 );
 
   localparam int unsigned BV_W = LINE_BYTES;
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned SLOT_W = 32;
 
   logic  [N_SECTOR-1:0] col_rd;
   logic  [N_SECTOR-1:0] col_wr;
   logic  [   ROW_W-1:0] rd_row;
   logic  [   ROW_W-1:0] wr_row;
-  logic  [SECTOR_W-1:0] col_rdata   [N_SECTOR];
-  logic  [SECTOR_W-1:0] col_wdata_r [N_SECTOR];
-  logic  [SECTOR_W-1:0] col_wdata   [N_SECTOR];
+  logic  [SECTOR_W-1:0] col_rdata    [N_SECTOR];
+  logic  [SECTOR_W-1:0] col_wdata_r  [N_SECTOR];
+  logic  [SECTOR_W-1:0] col_wdata    [N_SECTOR];
+  logic  [SECTOR_W-1:0] col_wdata_out[N_SECTOR];
   logic                 bv_rd;
   logic                 bv_wr;
   logic  [    BV_W-1:0] bv_rdata;
@@ -57,6 +64,15 @@ module rl_l2_pipe_data
   xrsp_t                rsp_r;
   logic  [  BEAT_W-1:0] hold_r;
 
+  logic  [  WORD_W-1:0] operand_nxt;
+  logic  [  WORD_W-1:0] compare_nxt;
+  logic  [  WORD_W-1:0] operand_r;
+  logic  [  WORD_W-1:0] compare_r;
+  logic                 atom_valid;
+  logic  [  WORD_W-1:0] array_word;
+  logic  [  WORD_W-1:0] atom_old;
+  logic  [  WORD_W-1:0] atom_result;
+
   // Array ports: P3 reads, P5 writes
   assign rd_row = {l2_set_of(i_p3.desc.hdr.laddr), i_p3.way};
   assign wr_row = {l2_set_of(i_p5.desc.hdr.laddr), i_p5.way};
@@ -74,7 +90,7 @@ module rl_l2_pipe_data
         .i_ce   (col_rd[col] || col_wr[col]),
         .i_we   (col_wr[col]),
         .i_addr (col_wr[col] ? wr_row : rd_row),
-        .i_wdata(col_wdata_r[col]),
+        .i_wdata(col_wdata_out[col]),
         .o_rdata(col_rdata[col])
     );
   end
@@ -90,6 +106,25 @@ module rl_l2_pipe_data
       .i_wdata(bv_wdata_r),
       .o_rdata(bv_rdata)
   );
+
+  // Atomic operand and CAS compare value, from the two sectors of the half
+  assign o_op_idx = i_p3.desc.pidx;
+
+  always_comb begin
+    logic [1:0] sector;
+    logic [1:0] other;
+    sector      = sector_of(i_p3.desc.hdr.sectors);
+    other       = sector ^ 2'b01;
+    operand_nxt = word_of(i_op_data[sector*SECTOR_W+:SECTOR_W], i_p3.desc.word);
+    compare_nxt = word_of(i_op_data[other*SECTOR_W+:SECTOR_W], i_p3.desc.word);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_p3.valid && (i_p3.act == ACT_ATOMIC)) begin
+      operand_r <= operand_nxt;
+      compare_r <= compare_nxt;
+    end
+  end
 
   // P4 merge
   assign o_pl_idx = i_p4.desc.pidx;
@@ -151,15 +186,46 @@ module rl_l2_pipe_data
     end
   end
 
+  // A forwarded atomic read nothing at P3. Its sector is the one the atomic
+  // ahead of it holds here for P5, so the register keeps it.
   always_ff @(posedge i_clk) begin
     if (i_p4.valid) begin
       for (int unsigned col = 0; col < N_SECTOR; col++) begin
-        if (i_p4.wr_cols[col]) begin
+        if (i_p4.wr_cols[col] && !i_p4.forward) begin
           col_wdata_r[col] <= col_wdata[col];
         end
       end
       if (i_p4.wr_bv) begin
         bv_wdata_r <= bv_wdata;
+      end
+    end
+  end
+
+  // Atomic ALU at P4
+  assign atom_valid = i_p4.valid && (i_p4.act == ACT_ATOMIC);
+  assign array_word = word_of(col_rdata[sector_of(i_p4.desc.hdr.sectors)], i_p4.desc.word);
+
+  rl_l2_atom u_atom (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (atom_valid),
+      .i_aop       (i_p4.desc.hdr.aop),
+      .i_asize     (i_p4.desc.hdr.asize),
+      .i_forward   (i_p4.forward),
+      .i_array_word(array_word),
+      .i_operand   (operand_r),
+      .i_compare   (compare_r),
+      .o_old       (atom_old),
+      .o_result    (atom_result)
+  );
+
+  // P5 write data, with the new word merged in after the ALU register
+  always_comb begin
+    for (int unsigned col = 0; col < N_SECTOR; col++) begin
+      col_wdata_out[col] = col_wdata_r[col];
+      if (i_p5.valid && (i_p5.act == ACT_ATOMIC) && i_p5.desc.hdr.sectors[col]) begin
+        col_wdata_out[col] =
+            merge_word(col_wdata_r[col], atom_result, i_p5.desc.word, i_p5.desc.hdr.asize);
       end
     end
   end
@@ -204,6 +270,9 @@ module rl_l2_pipe_data
       rsp_nxt.last = (i_p4.beats == 2'd1);
       if (i_p4.act == ACT_LOAD_HIT) begin
         rsp_nxt.data = line_old[first_half*BEAT_W+:BEAT_W];
+      end else if (i_p4.act == ACT_ATOMIC) begin
+        // The old word lands in its lanes whichever sector of the half it is in
+        rsp_nxt.data = {2{merge_word('0, atom_old, i_p4.desc.word, i_p4.desc.hdr.asize)}};
       end
     end
   end
@@ -228,7 +297,62 @@ module rl_l2_pipe_data
   assign o_rsp_valid = rsp_valid_r;
   assign o_rsp       = rsp_r;
 
+  function automatic logic [1:0] sector_of(input logic [N_SECTOR-1:0] sectors);
+    logic [1:0] sector;
+    sector = '0;
+    for (int unsigned idx = 0; idx < N_SECTOR; idx++) begin
+      if (sectors[idx]) begin
+        sector = 2'(idx);
+      end
+    end
+    return sector;
+  endfunction
+
+  // A 64-bit word starts at an even index. A 32-bit atomic uses the low half.
+  function automatic logic [WORD_W-1:0] word_of(input logic [SECTOR_W-1:0] sector,
+                                                input logic [WORD_IDX_W-1:0] word);
+    logic [WORD_IDX_W-1:0] upper;
+    upper = word | WORD_IDX_W'(1);
+    return {sector[upper*SLOT_W+:SLOT_W], sector[word*SLOT_W+:SLOT_W]};
+  endfunction
+
+  function automatic logic [SECTOR_W-1:0] merge_word(
+      input logic [SECTOR_W-1:0] sector, input logic [WORD_W-1:0] value,
+      input logic [WORD_IDX_W-1:0] word, input logic asize);
+    logic [SECTOR_W-1:0] merged;
+    merged = sector;
+    for (int unsigned slot = 0; slot < N_WORD; slot++) begin
+      if (WORD_IDX_W'(slot) == word) begin
+        merged[slot*SLOT_W+:SLOT_W] = value[SLOT_W-1:0];
+      end else if (asize && (WORD_IDX_W'(slot) == (word | WORD_IDX_W'(1)))) begin
+        merged[slot*SLOT_W+:SLOT_W] = value[WORD_W-1:SLOT_W];
+      end
+    end
+    return merged;
+  endfunction
+
 `ifndef SYNTHESIS
+  a_atomic_forward_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    atom_valid && i_p4.forward |-> i_p5.valid && (i_p5.act == ACT_ATOMIC)
+                                   && (i_p5.desc.hdr.laddr == i_p4.desc.hdr.laddr)
+                                   && same_word(
+      i_p5.desc, i_p4.desc
+  ))
+  else
+    $error("rl_l2_pipe_data: atomic forwarded from anything but the atomic just ahead on its word");
+
+  a_atomic_read_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) atom_valid && !i_p4.forward |-> (($past(
+      col_rd
+  ) & i_p4.desc.hdr.sectors) != '0))
+  else $error("rl_l2_pipe_data: atomic without its sector read at P3");
+
+  a_atomic_writes_sector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    atom_valid |-> (i_p4.wr_cols == i_p4.desc.hdr.sectors) && !i_p4.wr_bv && !i_p4.evict)
+  else $error("rl_l2_pipe_data: atomic writes anything but its one sector");
+
   a_no_read_write_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((col_rd & col_wr) == '0) && !(bv_rd && bv_wr))

@@ -22,6 +22,9 @@ module rl_l2_pipe_input
     input  logic     [L2_PAYLOAD_W-1:0] i_rd_idx,
     output logic     [      LINE_W-1:0] o_rd_data,
     output logic     [  LINE_BYTES-1:0] o_rd_mask,
+    // Atomic operands for P3
+    input  logic     [L2_PAYLOAD_W-1:0] i_op_idx,
+    output logic     [      LINE_W-1:0] o_op_data,
     input  logic                        i_free_valid,
     input  logic     [L2_PAYLOAD_W-1:0] i_free_idx
 );
@@ -39,6 +42,7 @@ module rl_l2_pipe_input
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic  [  L2_PAYLOAD-1:0] pl_valid_r;
+  logic  [  L2_PAYLOAD-1:0] pl_busy;
   logic  [      LINE_W-1:0] pl_data_r     [L2_PAYLOAD];
   logic  [  LINE_BYTES-1:0] pl_mask_r     [L2_PAYLOAD];
   logic                     collect_r;
@@ -52,6 +56,7 @@ module rl_l2_pipe_input
   logic                     pl_write;
   logic  [L2_PAYLOAD_W-1:0] pl_idx;
   logic                     other_half;
+  logic  [  WORD_IDX_W-1:0] word;
 
   assign o_req_ready = i_enable && !fifo_full && (i_queue_free >= RQ_CNT_W'(RQ_MARGIN));
   assign fifo_push   = i_req_valid && o_req_ready;
@@ -71,17 +76,23 @@ module rl_l2_pipe_input
       .o_count(fifo_count)
   );
 
-  // Free payload entry
+  // Free payload entry. The entry that P4 frees this cycle can be written at
+  // once, because P4 reads it before the edge. Without this, a stream of
+  // atomics to one address would stop for a cycle after every fourth.
   always_comb begin
+    pl_busy = pl_valid_r;
+    if (i_free_valid) begin
+      pl_busy[i_free_idx] = 1'b0;
+    end
     pl_free_idx = '0;
     for (int idx = L2_PAYLOAD - 1; idx >= 0; idx--) begin
-      if (!pl_valid_r[idx]) begin
+      if (!pl_busy[idx]) begin
         pl_free_idx = L2_PAYLOAD_W'(idx);
       end
     end
   end
 
-  assign pl_free       = !(&pl_valid_r);
+  assign pl_free       = !(&pl_busy);
 
   // Head of the FIFO
   assign needs_payload = (head.hdr.op == OP_STORE) || (head.hdr.op == OP_ATOMIC);
@@ -93,10 +104,26 @@ module rl_l2_pipe_input
   assign o_cand.hdr    = head.hdr;
   assign o_cand.src    = head.src;
   assign o_cand.pidx   = pl_idx;
+  assign o_cand.word   = word;
 
-  assign other_half    = !head.half;
-  assign fifo_pop      = collect || i_take;
-  assign pl_write      = collect || (i_take && needs_payload);
+  // Word index of an atomic, from the byte lanes of its sector
+  always_comb begin
+    logic [SECTOR_BE_W-1:0] lanes;
+    lanes = head.be[SECTOR_BE_W-1:0] | head.be[BEAT_BYTES-1-:SECTOR_BE_W];
+    word  = '0;
+    for (int unsigned idx = 0; idx < N_WORD; idx++) begin
+      if (|lanes[4*idx+:4]) begin
+        word = word | WORD_IDX_W'(idx);
+      end
+    end
+    if (head.hdr.asize) begin
+      word[0] = 1'b0;
+    end
+  end
+
+  assign other_half = !head.half;
+  assign fifo_pop   = collect || i_take;
+  assign pl_write   = collect || (i_take && needs_payload);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -132,8 +159,33 @@ module rl_l2_pipe_input
 
   assign o_rd_data = pl_data_r[i_rd_idx];
   assign o_rd_mask = pl_mask_r[i_rd_idx];
+  assign o_op_data = pl_data_r[i_op_idx];
 
 `ifndef SYNTHESIS
+  logic                atomic_head;
+  logic [N_SECTOR-1:0] atomic_lanes_ok;
+
+  // The tile answers malformed atomics itself, so an atomic here names one
+  // aligned word of its size in one sector of its half
+  always_comb begin
+    logic [ BEAT_BYTES-1:0] want;
+    logic [SECTOR_BE_W-1:0] word_lanes;
+    atomic_head = !fifo_empty && (head.hdr.op == OP_ATOMIC);
+    word_lanes  = head.hdr.asize ? SECTOR_BE_W'(8'hFF) : SECTOR_BE_W'(4'hF);
+    for (int unsigned sector = 0; sector < N_SECTOR; sector++) begin
+      want = '0;
+      want[(sector%2)*SECTOR_BE_W+:SECTOR_BE_W] = word_lanes << (4 * word);
+      atomic_lanes_ok[sector] = (head.be == want) && (head.half == sector[1]);
+    end
+  end
+
+  a_atomic_well_formed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) atomic_head |-> $onehot(
+      head.hdr.sectors
+  ) && head.last && ((atomic_lanes_ok & head.hdr.sectors) != '0) &&
+      !(head.hdr.asize && (head.hdr.aop >= AOP_FADD32)))
+  else $error("rl_l2_pipe_input: malformed atomic from the crossbar");
+
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_cand_valid)
   else $error("rl_l2_pipe_input: P0 took a request that was not offered");

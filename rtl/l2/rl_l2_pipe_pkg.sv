@@ -9,6 +9,8 @@ package rl_l2_pipe_pkg;
   localparam int unsigned PLRU_W = L2_WAYS - 1;
   localparam int unsigned ROW_W = L2_SET_W + L2_WAY_W;
   localparam int unsigned SECTOR_BE_W = SECTOR_BYTES;
+  localparam int unsigned N_WORD = SECTOR_BYTES / 4;
+  localparam int unsigned WORD_IDX_W = $clog2(N_WORD);
 
   // Replay queue room needed before a new beat is taken: two beats in the
   // input FIFO and three new requests in P1 to P3 may still need an entry.
@@ -27,11 +29,13 @@ package rl_l2_pipe_pkg;
   localparam int unsigned WAY_STATE_W = $bits(l2_way_t);
   localparam int unsigned TAG_ROW_W = L2_WAYS * WAY_STATE_W;
 
-  // A request as the pipeline and the replay queue keep it
+  // A request as the pipeline and the replay queue keep it. The word is the
+  // 4-byte index of an atomic's word in its sector, taken from its byte mask.
   typedef struct packed {
     xreq_hdr_t               hdr;
     logic [CU_W-1:0]         src;
     logic [L2_PAYLOAD_W-1:0] pidx;
+    logic [WORD_IDX_W-1:0]   word;
   } l2_desc_t;
 
   typedef enum logic [1:0] {
@@ -42,7 +46,7 @@ package rl_l2_pipe_pkg;
   } l2_wait_e;
 
   // P2 decision
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ACT_NONE,
     ACT_FILL,
     ACT_RSP_ERR,
@@ -50,7 +54,8 @@ package rl_l2_pipe_pkg;
     ACT_LOAD_HIT,
     ACT_STORE,
     ACT_MISS,
-    ACT_MERGE
+    ACT_MERGE,
+    ACT_ATOMIC
   } l2_act_e;
 
   // Array slots and response beats a pass reserves when it is issued
@@ -70,6 +75,7 @@ package rl_l2_pipe_pkg;
     logic                 queued;
     logic [RQ_IDX_W-1:0]  qidx;
     logic                 qerr;
+    logic                 follow;
     l2_desc_t             desc;
     logic [L2_MSHR_W-1:0] mshr;
     logic [L2_WAY_W-1:0]  fill_way;
@@ -85,8 +91,10 @@ package rl_l2_pipe_pkg;
     l2_desc_t              desc;
     logic                  queued;
     logic [RQ_IDX_W-1:0]   qidx;
+    logic                  follow;
     logic                  writer;
     logic access;
+    logic                  forward;
     logic [L2_WAY_W-1:0]   way;
     logic [N_SECTOR-1:0]   rd_cols;
     logic                  rd_bv;
@@ -150,11 +158,26 @@ package rl_l2_pipe_pkg;
       resv.wr_cols = sectors;
       resv.wr_bv   = 1'b1;
       resv.writer  = 1'b1;
+    end else if (op == OP_ATOMIC) begin
+      resv.beats   = 2'd1;
+      resv.rd_cols = sectors;
+      resv.wr_cols = sectors;
+      resv.writer  = 1'b1;
     end else begin
       resv.beats = 2'd1;
     end
     return resv;
   endfunction
+
+  // Two atomics on one word of one size within a line, so the younger can
+  // take the older's result from the ALU register. The callers compare lines.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic same_word(input l2_desc_t older, input l2_desc_t younger);
+    return (older.hdr.op == OP_ATOMIC) && (younger.hdr.op == OP_ATOMIC)
+           && (older.hdr.sectors == younger.hdr.sectors) && (older.word == younger.word)
+           && (older.hdr.asize == younger.hdr.asize);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Tree pseudo-LRU: a node bit of one points the victim search right
   function automatic logic [PLRU_W-1:0] plru_touch(input logic [PLRU_W-1:0] bits,

@@ -1,7 +1,9 @@
 // Replay queue of the L2 bank pipeline. Requests that cannot finish wait here
 // with their cause, and keep their place until they complete, so a request
 // that replays again never falls behind a younger one. Requests to one line
-// form a chain in arrival order and only the head of a chain is released.
+// form a chain in arrival order and only the head of a chain is released,
+// except that an atomic on the word of the atomic released the cycle before
+// follows it at once and takes its result.
 module rl_l2_pipe_replay
   import rl_pkg::*;
   import rl_l2_pipe_pkg::*;
@@ -23,7 +25,12 @@ module rl_l2_pipe_replay
     output logic     [  RQ_IDX_W-1:0] o_pick_idx,
     output l2_desc_t                  o_pick_desc,
     output logic                      o_pick_err,
+    output logic                      o_pick_follow,
     input  logic                      i_pick_take,
+    // Pass in P1, for atomics that follow it
+    input  logic                      i_p1_valid,
+    input  logic     [  RQ_IDX_W-1:0] i_p1_idx,
+    input  l2_desc_t                  i_p1_desc,
     // Outcome of a pass at P3
     input  logic                      i_upd_valid,
     input  logic                      i_upd_new,
@@ -53,40 +60,62 @@ module rl_l2_pipe_replay
     logic                  tail;
   } entry_t;
 
-  entry_t                   entry_r              [DEPTH];
-  entry_t                   entry_nxt            [DEPTH];
-  l2_desc_t                 desc_r               [DEPTH];
+  // Descriptor fields other than the line address
+  typedef struct packed {
+    xid_t                    id;
+    logic [2:0]              op;
+    logic [3:0]              aop;
+    logic                    asize;
+    logic [1:0]              scope;
+    logic [1:0]              sem;
+    logic [N_SECTOR-1:0]     sectors;
+    logic [CU_W-1:0]         src;
+    logic [L2_PAYLOAD_W-1:0] pidx;
+    logic [WORD_IDX_W-1:0]   word;
+  } info_t;
 
-  logic     [    DEPTH-1:0] eligible;
-  logic     [    DEPTH-1:0] chain_hit;
-  logic     [    DEPTH-1:0] cam_match;
-  logic     [ RQ_IDX_W-1:0] chain_idx;
-  logic     [ RQ_IDX_W-1:0] alloc_idx;
-  logic     [ RQ_IDX_W-1:0] rr_ptr_r;
-  logic     [ RQ_CNT_W-1:0] free_count_r;
-  logic                     enq;
-  logic                     retire;
+  entry_t                 entry_r              [DEPTH];
+  entry_t                 entry_nxt            [DEPTH];
+
+  // The descriptors are kept as two arrays, line address and the rest, so
+  // that neither is inferred as a memory of more than 4,096 bits
+  logic   [  LADDR_W-1:0] laddr_r              [DEPTH];
+  info_t                  info_r               [DEPTH];
+
+  logic   [    DEPTH-1:0] eligible;
+  logic   [    DEPTH-1:0] follow;
+  logic   [    DEPTH-1:0] chain_hit;
+  logic   [    DEPTH-1:0] cam_match;
+  logic   [ RQ_IDX_W-1:0] chain_idx;
+  logic   [ RQ_IDX_W-1:0] alloc_idx;
+  logic   [ RQ_IDX_W-1:0] rr_ptr_r;
+  logic   [ RQ_CNT_W-1:0] free_count_r;
+  logic                   enq;
+  logic                   retire;
 
   // Wake-ups of the previous cycle, for passes decided before them
-  logic                     install_prev_valid_r;
-  logic     [L2_MSHR_W-1:0] install_prev_idx_r;
-  logic     [ N_SECTOR-1:0] install_prev_err_r;
-  logic                     release_prev_valid_r;
-  logic                     wb_prev_valid_r;
-  logic     [  L2_WB_W-1:0] wb_prev_idx_r;
+  logic                   install_prev_valid_r;
+  logic   [L2_MSHR_W-1:0] install_prev_idx_r;
+  logic   [ N_SECTOR-1:0] install_prev_err_r;
+  logic                   release_prev_valid_r;
+  logic                   wb_prev_valid_r;
+  logic   [  L2_WB_W-1:0] wb_prev_idx_r;
 
-  logic                     upd_woken;
-  logic                     upd_err;
+  logic                   upd_woken;
+  logic                   upd_err;
 
   assign enq    = i_upd_valid && i_upd_new && !i_upd_done;
   assign retire = i_upd_valid && !i_upd_new && i_upd_done;
 
-  // Line lookups
+  // Line lookups. An entry in flight is left out of the P1 lookup, because
+  // the P2 hazard checks already see it in P3 to P5 and it is back in the
+  // lookup by the time a later request reaches P1. Counting it would send
+  // every request behind a released chain to the queue again.
   always_comb begin
     for (int unsigned idx = 0; idx < DEPTH; idx++) begin
-      cam_match[idx] = entry_r[idx].valid && (desc_r[idx].hdr.laddr == i_cam_laddr);
+      cam_match[idx] = entry_r[idx].valid && !entry_r[idx].issued && (laddr_r[idx] == i_cam_laddr);
       chain_hit[idx] = entry_r[idx].valid && entry_r[idx].tail
-                       && (desc_r[idx].hdr.laddr == i_upd_desc.hdr.laddr);
+                       && (laddr_r[idx] == i_upd_desc.hdr.laddr);
     end
   end
 
@@ -132,10 +161,13 @@ module rl_l2_pipe_replay
         upd_woken = 1'b1;
       end
     endcase
-    upd_err = upd_err && (i_upd_desc.hdr.op == OP_LOAD);
+    upd_err = upd_err && fetches(i_upd_desc.hdr.op);
   end
 
-  // Release candidates
+  // Release candidates. An atomic whose predecessor was released last cycle
+  // and names the same word goes right behind it and reads nothing, because
+  // it takes the result register at P4. If the predecessor does not complete,
+  // P2 sends the follower back and it waits as before.
   always_comb begin
     for (int unsigned idx = 0; idx < DEPTH; idx++) begin
       // Write slots are not checked here, only what the entry reads
@@ -143,13 +175,20 @@ module rl_l2_pipe_replay
       l2_resv_t resv;
       /* verilator lint_on UNUSEDSIGNAL */
       logic     credit_ok;
-      resv = resv_of(desc_r[idx].hdr.op, desc_r[idx].hdr.sectors, entry_r[idx].err);
-      credit_ok      = (resv.beats == 2'd2) ? i_credit_two[desc_r[idx].src]
-                                            : i_credit_one[desc_r[idx].src];
-      eligible[idx]  = entry_r[idx].valid && !entry_r[idx].issued
-                       && (entry_r[idx].wait_kind == WAIT_NONE) && !entry_r[idx].pred_valid
-                       && credit_ok && ((resv.rd_cols & i_busy_cols) == '0)
-                       && !(resv.rd_bv && i_busy_bv) && !i_busy_rsp;
+      resv = resv_of(info_r[idx].op, info_r[idx].sectors, entry_r[idx].err);
+      follow[idx] = entry_r[idx].pred_valid && i_p1_valid && (entry_r[idx].pred == i_p1_idx)
+                    && !entry_r[idx].err && same_word(i_p1_desc,
+                                                      desc_of(laddr_r[idx], info_r[idx]));
+      if (follow[idx]) begin
+        resv.rd_cols = '0;
+      end
+      credit_ok     = (resv.beats == 2'd2) ? i_credit_two[info_r[idx].src]
+                                           : i_credit_one[info_r[idx].src];
+      eligible[idx] = entry_r[idx].valid && !entry_r[idx].issued
+                      && (entry_r[idx].wait_kind == WAIT_NONE)
+                      && (!entry_r[idx].pred_valid || follow[idx])
+                      && credit_ok && ((resv.rd_cols & i_busy_cols) == '0)
+                      && !(resv.rd_bv && i_busy_bv) && !i_busy_rsp;
     end
   end
 
@@ -172,8 +211,9 @@ module rl_l2_pipe_replay
     o_pick_valid = found || (eligible != '0);
   end
 
-  assign o_pick_desc = desc_r[o_pick_idx];
-  assign o_pick_err  = entry_r[o_pick_idx].err;
+  assign o_pick_desc = desc_of(laddr_r[o_pick_idx], info_r[o_pick_idx]);
+  assign o_pick_err    = entry_r[o_pick_idx].err;
+  assign o_pick_follow = follow[o_pick_idx];
 
   // Entry state
   always_comb begin
@@ -185,8 +225,7 @@ module rl_l2_pipe_replay
         WAIT_MSHR: begin
           if (i_install_valid && (i_install_idx == L2_MSHR_W'(entry_r[idx].wait_idx))) begin
             entry_nxt[idx].wait_kind = WAIT_NONE;
-            if ((desc_r[idx].hdr.op == OP_LOAD)
-                && ((i_install_err & desc_r[idx].hdr.sectors) != '0)) begin
+            if (fetches(info_r[idx].op) && ((i_install_err & info_r[idx].sectors) != '0)) begin
               entry_nxt[idx].err = 1'b1;
             end
           end
@@ -272,11 +311,48 @@ module rl_l2_pipe_replay
     install_prev_err_r <= i_install_err;
     wb_prev_idx_r <= i_wb_release_idx;
     if (enq) begin
-      desc_r[alloc_idx] <= i_upd_desc;
+      laddr_r[alloc_idx] <= i_upd_desc.hdr.laddr;
+      info_r[alloc_idx]  <= info_of(i_upd_desc);
     end
   end
 
   assign o_free_count = free_count_r;
+
+  // Loads and atomics wait for fetched sectors, so a read error answers them
+  function automatic logic fetches(input logic [2:0] op);
+    return (op == OP_LOAD) || (op == OP_ATOMIC);
+  endfunction
+
+  function automatic info_t info_of(input l2_desc_t full);
+    info_t info;
+    info.id      = full.hdr.id;
+    info.op      = full.hdr.op;
+    info.aop     = full.hdr.aop;
+    info.asize   = full.hdr.asize;
+    info.scope   = full.hdr.scope;
+    info.sem     = full.hdr.sem;
+    info.sectors = full.hdr.sectors;
+    info.src     = full.src;
+    info.pidx    = full.pidx;
+    info.word    = full.word;
+    return info;
+  endfunction
+
+  function automatic l2_desc_t desc_of(input logic [LADDR_W-1:0] laddr, input info_t info);
+    l2_desc_t full;
+    full.hdr.id      = info.id;
+    full.hdr.op      = info.op;
+    full.hdr.aop     = info.aop;
+    full.hdr.asize   = info.asize;
+    full.hdr.scope   = info.scope;
+    full.hdr.sem     = info.sem;
+    full.hdr.laddr   = laddr;
+    full.hdr.sectors = info.sectors;
+    full.src         = info.src;
+    full.pidx        = info.pidx;
+    full.word        = info.word;
+    return full;
+  endfunction
 
 `ifndef SYNTHESIS
   logic             alloc_any;
@@ -287,7 +363,7 @@ module rl_l2_pipe_replay
     for (int unsigned idx = 0; idx < DEPTH; idx++) begin
       valid_vec[idx] = entry_r[idx].valid;
       tail_vec[idx]  = entry_r[idx].valid && entry_r[idx].tail
-                       && (desc_r[idx].hdr.laddr == i_upd_desc.hdr.laddr);
+                       && (laddr_r[idx] == i_upd_desc.hdr.laddr);
     end
   end
 
@@ -315,6 +391,12 @@ module rl_l2_pipe_replay
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_upd_valid && !i_upd_new) |-> entry_r[i_upd_idx].valid && entry_r[i_upd_idx].issued)
   else $error("rl_l2_pipe_replay: outcome for an entry that was not released");
+
+  a_follow_behind_p1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pick_take && o_pick_follow |-> i_p1_valid && (o_pick_desc.hdr.laddr == i_p1_desc.hdr.laddr)
+                                     && (o_pick_desc.hdr.op == OP_ATOMIC))
+  else $error("rl_l2_pipe_replay: atomic released behind a pass that is not its predecessor");
 
   a_retire_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

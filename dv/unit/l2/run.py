@@ -13,6 +13,9 @@ ROOT = HERE.parents[2]
 SOURCES = [
     "rtl/rl_pkg.sv",
     "rtl/l2/rl_l2_pipe_pkg.sv",
+    "rtl/l2/rl_l2_atom_int.sv",
+    "rtl/l2/rl_l2_atom_fadd.sv",
+    "rtl/l2/rl_l2_atom.sv",
     "rtl/common/rl_fifo.sv",
     "rtl/common/rl_arb_rr_age.sv",
     "rtl/common/rl_ram_sp.sv",

@@ -14,6 +14,7 @@ module tb_l2_bank
     output logic bank0_rsp_valid,
     output logic [$bits(xrsp_t)-1:0] bank0_rsp_bits,
     input logic [N_CU-1:0] bank0_rsp_credit,
+    output logic bank0_atomic_done,
     output logic bank0_err_valid,
     output logic [2:0] bank0_err_cause,
     output logic [PADDR_W-1:0] bank0_err_addr,
@@ -25,6 +26,7 @@ module tb_l2_bank
     output logic bank1_rsp_valid,
     output logic [$bits(xrsp_t)-1:0] bank1_rsp_bits,
     input logic [N_CU-1:0] bank1_rsp_credit,
+    output logic bank1_atomic_done,
     output logic bank1_err_valid,
     output logic [2:0] bank1_err_cause,
     output logic [PADDR_W-1:0] bank1_err_addr,
@@ -70,6 +72,7 @@ module tb_l2_bank
   logic     [N_BANKS-1:0]           rsp_valid;
   xrsp_t    [N_BANKS-1:0]           rsp;
   logic     [N_BANKS-1:0][N_CU-1:0] rsp_credit;
+  logic     [N_BANKS-1:0]           atomic_done;
   logic     [N_BANKS-1:0]           err_valid;
   err_evt_t [N_BANKS-1:0]           err;
 
@@ -107,6 +110,7 @@ module tb_l2_bank
   assign bank0_rsp_valid = rsp_valid[0];
   assign bank0_rsp_bits = rsp[0];
   assign rsp_credit[0] = bank0_rsp_credit;
+  assign bank0_atomic_done = atomic_done[0];
   assign bank0_err_valid = err_valid[0];
   assign bank0_err_cause = err[0].cause;
   assign bank0_err_addr = err[0].addr;
@@ -119,6 +123,7 @@ module tb_l2_bank
   assign bank1_rsp_valid = rsp_valid[1];
   assign bank1_rsp_bits = rsp[1];
   assign rsp_credit[1] = bank1_rsp_credit;
+  assign bank1_atomic_done = atomic_done[1];
   assign bank1_err_valid = err_valid[1];
   assign bank1_err_cause = err[1].cause;
   assign bank1_err_addr = err[1].addr;
@@ -127,33 +132,34 @@ module tb_l2_bank
     rl_l2_bank #(
         .BANK(bank)
     ) u_bank (
-        .i_clk       (clk),
-        .i_rst_n     (rst_n),
-        .o_init_done (init_done[bank]),
-        .i_req_valid (req_valid[bank]),
-        .i_req       (req[bank]),
-        .o_req_ready (req_ready[bank]),
-        .o_rsp_room  (rsp_room[bank]),
-        .o_rsp_valid (rsp_valid[bank]),
-        .o_rsp       (rsp[bank]),
-        .i_rsp_credit(rsp_credit[bank]),
-        .o_ar_valid  (ar_valid[bank]),
-        .o_ar        (ar[bank]),
-        .i_ar_ready  (ar_ready[bank]),
-        .i_r_valid   (r_valid[bank]),
-        .i_r         (port_r),
-        .o_r_ready   (r_ready[bank]),
-        .o_aw_valid  (aw_valid[bank]),
-        .o_aw        (aw[bank]),
-        .i_aw_ready  (aw_ready[bank]),
-        .o_w_valid   (w_valid[bank]),
-        .o_w         (w[bank]),
-        .i_w_ready   (w_ready[bank]),
-        .i_b_valid   (b_valid[bank]),
-        .i_b         (port_b),
-        .o_b_ready   (b_ready[bank]),
-        .o_err_valid (err_valid[bank]),
-        .o_err       (err[bank])
+        .i_clk        (clk),
+        .i_rst_n      (rst_n),
+        .o_init_done  (init_done[bank]),
+        .i_req_valid  (req_valid[bank]),
+        .i_req        (req[bank]),
+        .o_req_ready  (req_ready[bank]),
+        .o_rsp_room   (rsp_room[bank]),
+        .o_rsp_valid  (rsp_valid[bank]),
+        .o_rsp        (rsp[bank]),
+        .i_rsp_credit (rsp_credit[bank]),
+        .o_atomic_done(atomic_done[bank]),
+        .o_ar_valid   (ar_valid[bank]),
+        .o_ar         (ar[bank]),
+        .i_ar_ready   (ar_ready[bank]),
+        .i_r_valid    (r_valid[bank]),
+        .i_r          (port_r),
+        .o_r_ready    (r_ready[bank]),
+        .o_aw_valid   (aw_valid[bank]),
+        .o_aw         (aw[bank]),
+        .i_aw_ready   (aw_ready[bank]),
+        .o_w_valid    (w_valid[bank]),
+        .o_w          (w[bank]),
+        .i_w_ready    (w_ready[bank]),
+        .i_b_valid    (b_valid[bank]),
+        .i_b          (port_b),
+        .o_b_ready    (b_ready[bank]),
+        .o_err_valid  (err_valid[bank]),
+        .o_err        (err[bank])
     );
   end
 

@@ -2,11 +2,18 @@
 
 import logging
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
+
+# The ALU's own model, written from the operation definitions
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "atom"))
+from atom_model import (AOP_ADD, AOP_CAS, AOP_FADD16X2, AOP_FADD32, AOP_SMIN, AOP_UMAX, AOP_XOR,  # noqa: E402
+                        atomic as atomic_new)
 
 N_CU = 4
 N_BANKS = 2
@@ -18,6 +25,16 @@ RAM_SIZE = 1 << 21
 TAGS = RAM_SIZE // (LINE * 256)
 ALLOC_SECTORS_LSB = 6
 ALLOC_LADDR_LSB = 14
+
+INT_AOPS = range(AOP_CAS + 1)
+# Every operation in every size it has
+ATOMIC_OPS = [(aop, asize) for aop in INT_AOPS for asize in (0, 1)] + [(AOP_FADD32, 0),
+                                                                        (AOP_FADD16X2, 0)]
+FP32_SPECIAL = [0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x7F7FFFFF, 0xFF7FFFFF,
+                0x00000001, 0x807FFFFF, 0x00800000, 0x7F800000, 0xFF800000, 0x7FC00000,
+                0x7FA00001, 0x33800000, 0x3F7FFFFF]
+FP16_SPECIAL = [0x0000, 0x8000, 0x3C00, 0xBC00, 0x7BFF, 0x0001, 0x03FF, 0x0400, 0x7C00,
+                0xFC00, 0x7E00, 0x7D01, 0x1400]
 
 REQ_FIELDS = [("warp", 6), ("tag", 8), ("fill", 1), ("mshr", 5), ("epoch", 1),
               ("op", 3), ("aop", 4), ("asize", 1), ("scope", 2), ("sem", 2),
@@ -56,6 +73,19 @@ def laddr_of(bank, set_idx, tag):
 
 def halves_of(sectors):
     return [half for half in range(2) if (sectors >> (2 * half)) & 3]
+
+
+def random_operand(aop, asize):
+    """Operand with a bias towards boundary values of its type."""
+    if aop == AOP_FADD32:
+        return random.choice(FP32_SPECIAL) if random.random() < 0.4 else random.getrandbits(32)
+    if aop == AOP_FADD16X2:
+        lanes = [random.choice(FP16_SPECIAL) if random.random() < 0.4 else random.getrandbits(16)
+                 for _ in range(2)]
+        return lanes[1] << 16 | lanes[0]
+    bits = 64 if asize else 32
+    return random.choice([0, 1, (1 << bits) - 1, 1 << (bits - 1), (1 << (bits - 1)) - 1,
+                          random.getrandbits(bits), random.getrandbits(bits)])
 
 
 def partial_mask(sectors):
@@ -148,7 +178,17 @@ class Port:
         assert rsp["op"] == req["op"], f"op {rsp['op']} for {req}"
         assert rsp["dst"] == req["src"], "response to the wrong tile"
         assert rsp["err"] == int(expect["err"]), f"err {rsp['err']} for {req} at line {req['laddr']:#x}"
-        if req["op"] == OP_LOAD and not expect["err"]:
+        if req["op"] == OP_ATOMIC and not expect["err"]:
+            assert rsp["half"] == req["sector"] // 2, f"half {rsp['half']} for {req}"
+            assert rsp["last"] == 1, "atomic response without last"
+            size = 8 if req["asize"] else 4
+            offset = (req["sector"] % 2) * SECTOR + 4 * req["word"]
+            got = int.from_bytes(rsp["data"].to_bytes(64, "little")[offset:offset + size], "little")
+            assert got == expect["old"], (f"atomic aop {req['aop']} line {req['laddr']:#x} sector "
+                                          f"{req['sector']} word {req['word']}: old {got:#x}, "
+                                          f"want {expect['old']:#x}")
+            done = True
+        elif req["op"] == OP_LOAD and not expect["err"]:
             halves = halves_of(req["sectors"])
             index = len(expect["beats"])
             assert rsp["half"] == halves[index], f"half {rsp['half']} for {req}"
@@ -217,6 +257,8 @@ class Bench:
         self.count_lines = False
         self.store_evictions = 0
         self.fetches = {}
+        self.atomic_cycles = [[] for _ in range(N_BANKS)]
+        self.forwards = [0] * N_BANKS
 
     async def start(self):
         dut = self.dut
@@ -271,9 +313,31 @@ class Bench:
             dict(op=OP_STORE, laddr=laddr, sectors=sectors, mask=mask, data=data,
                  src=random.randrange(N_CU) if src is None else src))
 
-    def atomic(self, laddr, src=0):
+    def atomic(self, laddr, sector, word, aop, asize=0, operand=None, compare=None, src=None):
+        """One atomic; the rest of its beat is noise the bank must ignore."""
+        size = 8 if asize else 4
+        operand = random_operand(aop, asize) if operand is None else operand
+        compare = random_operand(aop, asize) if compare is None else compare
+        data = bytearray(random.getrandbits(8) for _ in range(LINE))
+        offset = sector * SECTOR + 4 * word
+        other = (sector ^ 1) * SECTOR + 4 * word
+        data[offset:offset + size] = operand.to_bytes(size, "little")
+        data[other:other + size] = compare.to_bytes(size, "little")
         self.port_of(laddr).queue.append(
-            dict(op=OP_ATOMIC, laddr=laddr, sectors=1, mask=0xF, data=bytes(LINE), src=src))
+            dict(op=OP_ATOMIC, laddr=laddr, sectors=1 << sector, sector=sector, word=word,
+                 aop=aop, asize=asize, operand=operand, compare=compare,
+                 mask=((1 << size) - 1) << offset, data=bytes(data),
+                 src=random.randrange(N_CU) if src is None else src))
+
+    def random_atomic(self, laddr, src=None):
+        aop, asize = random.choice(ATOMIC_OPS)
+        self.atomic(laddr, random.randrange(4), random.randrange(8) & ~asize, aop, asize, src=src)
+
+    def word(self, laddr, sector, word, asize=0):
+        """Value of a word in the model, as of the last request accepted."""
+        size = 8 if asize else 4
+        address = laddr * LINE + sector * SECTOR + 4 * word
+        return int.from_bytes(self.mem[address:address + size], "little")
 
     def beats_of(self, req):
         if req["op"] == OP_LOAD:
@@ -297,7 +361,15 @@ class Bench:
                 if (req["mask"] >> byte) & 1:
                     self.mem[base + byte] = req["data"][byte]
         else:
-            expect["err"] = True
+            # Atomics to one word are performed in the order the bank takes them
+            expect["err"] = (req["laddr"] * 4 + req["sector"]) in self.err_sectors
+            if not expect["err"]:
+                size = 8 if req["asize"] else 4
+                address = base + req["sector"] * SECTOR + 4 * req["word"]
+                old = int.from_bytes(self.mem[address:address + size], "little")
+                new = atomic_new(req["aop"], req["asize"], old, req["operand"], req["compare"])
+                self.mem[address:address + size] = new.to_bytes(size, "little")
+                expect["old"] = old
         port.outstanding[(req["warp"], req["tag"])] = expect
         self.accepted += 1
 
@@ -312,6 +384,11 @@ class Bench:
             credits = [port.sample() for port in self.ports]
             self.sample_axi()
             for index in range(N_BANKS):
+                if self.ports[index].signal("atomic_done").value == 1:
+                    self.atomic_cycles[index].append(self.cycle)
+                atom = pipes[index].u_data.u_atom
+                if atom.i_valid.value == 1 and atom.i_forward.value == 1:
+                    self.forwards[index] += 1
                 if self.r_first is not None and self.count_lines:
                     self.lines_in_flight[index] += bin(mshrs[index].valid.value.to_unsigned()).count("1")
                 if pipes[index].o_alloc_valid.value == 1:
@@ -537,13 +614,256 @@ async def test_read_errors(dut):
         f"no read error event: {bench.err_events}"
 
 
+def distinct_lines(count, sets=range(64)):
+    lines = set()
+    while len(lines) < count:
+        lines.add(line(random.choice(sets), random.randrange(TAGS)))
+    return list(lines)
+
+
+def cas_compare(bench, laddr, sector, word, asize, value=None):
+    """Compare value for a CAS that succeeds about half the time."""
+    current = bench.word(laddr, sector, word, asize) if value is None else value
+    return current if random.random() < 0.5 else current ^ (1 << random.randrange(32))
+
+
 @cocotb.test()
-async def test_atomic_error(dut):
+async def test_atomic_ops(dut):
+    """Every operation in both sizes on cold, warm and partly valid lines."""
+    bench = Bench(dut, latency=5)
+    await bench.start()
+    for rounds in range(8):
+        lines = distinct_lines(len(ATOMIC_OPS))
+        if rounds % 4 == 1:
+            # Warm: the whole line is present
+            for laddr in lines:
+                bench.load(laddr, 0xF)
+        elif rounds % 4 == 2:
+            # Partly valid: one random sector present
+            for laddr in lines:
+                bench.load(laddr, 1 << random.randrange(4))
+        await bench.drain()
+        for laddr, (aop, asize) in zip(lines, ATOMIC_OPS):
+            sector = random.randrange(4)
+            word = random.randrange(8) & ~asize
+            compare = cas_compare(bench, laddr, sector, word, asize) if aop == AOP_CAS else None
+            bench.atomic(laddr, sector, word, aop, asize, compare=compare)
+        await bench.drain()
+        for laddr in lines:
+            bench.load(laddr, 0xF)
+        await bench.drain()
+    assert sum(len(cycles) for cycles in bench.atomic_cycles) == 8 * len(ATOMIC_OPS)
+
+
+@cocotb.test()
+async def test_atomic_chain(dut):
+    """Back-to-back atomics to one word take the result register, not the array."""
     bench = Bench(dut)
     await bench.start()
-    bench.atomic(line(3, 3))
-    bench.load(line(3, 3), 0x1)
-    bench.atomic(line(3, 4), src=2)
+    bench.credit_delay = (1, 1)
+    lines = distinct_lines(len(ATOMIC_OPS))
+    for laddr in lines:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+    for laddr, (aop, asize) in zip(lines, ATOMIC_OPS):
+        sector = random.randrange(4)
+        word = random.randrange(8) & ~asize
+        value = bench.word(laddr, sector, word, asize)
+        for index in range(32):
+            operand = random_operand(aop, asize)
+            compare = cas_compare(bench, laddr, sector, word, asize, value)
+            bench.atomic(laddr, sector, word, aop, asize, operand, compare, src=index % N_CU)
+            value = atomic_new(aop, asize, value, operand, compare)
+    await bench.drain()
+    dut._log.info("%d of %d atomics forwarded", bench.forwards[0], len(bench.atomic_cycles[0]))
+    assert bench.forwards[0] >= 0.9 * 31 * len(ATOMIC_OPS), f"only {bench.forwards[0]} forwarded"
+    for laddr in lines:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_atomic_mixed_words(dut):
+    """Other words and other sizes in one sector never take a forwarded result."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.credit_delay = (1, 1)
+    patterns = [
+        [(0, 0), (1, 0), (0, 0)],
+        [(2, 0), (2, 1)],
+        [(3, 0), (2, 1), (3, 0)],
+        [(4, 1), (5, 0), (4, 1), (4, 0)],
+        [(6, 1), (6, 1), (7, 0), (6, 1)],
+    ]
+    for _ in range(6):
+        lines = distinct_lines(len(patterns))
+        for laddr in lines:
+            bench.load(laddr, 0xF)
+        await bench.drain()
+        for laddr, pattern in zip(lines, patterns):
+            sector = random.randrange(4)
+            for word, asize in pattern:
+                ops = [op for op in ATOMIC_OPS if op[1] == asize]
+                aop = random.choice(ops)[0]
+                bench.atomic(laddr, sector, word, aop, asize)
+            # One more on the other sector of the half
+            bench.atomic(laddr, sector ^ 1, pattern[0][0], AOP_ADD, pattern[0][1])
+        await bench.drain()
+        for laddr in lines:
+            bench.load(laddr, 0xF)
+        await bench.drain()
+
+
+@cocotb.test()
+async def test_atomic_partial_sector(dut):
+    """Invalid and partly valid sectors are fetched and merged before the atomic."""
+    bench = Bench(dut, latency=10)
+    await bench.start()
+    for _ in range(6):
+        invalid, partial, cold, split = distinct_lines(4)
+        bench.load(invalid, 0x1)
+        # Bytes 1 and 2 of word 3 of sector 1, plus a few others of the sector
+        bench.store(partial, 0x2, mask=(0x0000_6000 | 0x00F0_0003) << 32)
+        await bench.drain()
+        bench.atomic(invalid, 2, 5, AOP_ADD, 0)
+        bench.atomic(partial, 1, 3, AOP_FADD32)
+        bench.atomic(partial, 1, 2, AOP_CAS, 1, compare=bench.word(partial, 1, 2, 1))
+        bench.atomic(cold, 3, 0, AOP_XOR, 1)
+        # Two sectors of one missing line: the second merges into the first's fetch
+        bench.atomic(split, 0, 1, AOP_UMAX)
+        bench.atomic(split, 3, 6, AOP_SMIN, 1)
+        await bench.drain()
+        for laddr in (invalid, partial, cold, split):
+            bench.load(laddr, 0xF)
+        await bench.drain()
+
+
+@cocotb.test()
+async def test_atomic_store_between(dut):
+    """A store between two atomics to one sector is seen by the second one."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.credit_delay = (1, 1)
+    for _ in range(30):
+        laddr = line(random.randrange(64), random.randrange(TAGS))
+        bench.load(laddr, 0xF)
+        await bench.drain()
+        sector = random.randrange(4)
+        word = random.randrange(4) * 2
+        aop, asize = random.choice(ATOMIC_OPS)
+        word_mask = ((1 << (8 if asize else 4)) - 1) << (sector * SECTOR + 4 * word)
+        choice = random.randrange(3)
+        if choice == 0:
+            mask = word_mask
+        elif choice == 1:
+            mask = (random.getrandbits(SECTOR) << (sector * SECTOR)) & ~word_mask
+        else:
+            mask = partial_mask(1 << sector)
+        bench.atomic(laddr, sector, word, aop, asize)
+        bench.store(laddr, 1 << sector, mask=mask | (1 << (sector * SECTOR)))
+        bench.atomic(laddr, sector, word, aop, asize)
+        bench.atomic(laddr, sector, word, aop, asize)
+        await bench.drain()
+        bench.load(laddr, 0xF)
+        await bench.drain()
+
+
+@cocotb.test()
+async def test_atomic_dirty_evict_cas(dut):
+    """CAS on dirty partial sectors whose lines are being evicted or refetched."""
+    bench = Bench(dut)
+    await bench.start()
+    set_idx = 30
+    lines = [line(set_idx, tag) for tag in range(40)]
+
+    # Sixteen dirty partial lines, way w holding tag w; sector 1 of each is partial
+    bits = 0
+    for way, laddr in enumerate(lines[:16]):
+        bench.store(laddr, 0x2, mask=partial_mask(0x2))
+        bits = plru_touch(bits, way)
+    await bench.drain()
+
+    bench.latency = 40
+    victim = plru_pick(bits, 0xFFFF)
+    others = [way for way in range(16) if way != victim][:4]
+    # The load evicts the pseudo-LRU line while a CAS right behind it needs its
+    # partial sector; more CAS to partial sectors of lines that stay
+    bench.load(lines[16], 0xF)
+    for way in [victim] + others:
+        word = random.randrange(8)
+        bench.atomic(lines[way], 1, word, AOP_CAS, 0,
+                     compare=cas_compare(bench, lines[way], 1, word, 0))
+    for laddr in lines[17:24]:
+        bench.load(laddr, random.randrange(1, 16))
+    await bench.drain(40000)
+    assert len(bench.writes) >= 1, "the dirty victim was not written back"
+    assert bench.writes[0]["laddr"] == lines[victim], "another line left first"
+
+    # Push every line out and compare the DRAM image
+    bench.latency = 0
+    for laddr in lines[24:40]:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+    await ClockCycles(dut.clk, 300)
+    for laddr in lines[:16]:
+        base = laddr * LINE
+        assert bench.dram_line(laddr) == bytes(bench.mem[base:base + LINE]), \
+            f"line {laddr:#x} wrong in DRAM after the CAS and its write-back"
+    for laddr in lines[:24]:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_atomic_hot_mix(dut):
+    """Atomics crowding a few words, with loads, stores and evictions on their lines."""
+    bench = Bench(dut, latency=15)
+    await bench.start()
+    bench.credit_delay = (1, 6)
+    hot = [line(40, tag) for tag in range(3)] + [line(41, 7)]
+    words = [(laddr, random.randrange(4), 2 * random.randrange(4)) for laddr in hot for _ in range(2)]
+    for _ in range(4000):
+        kind = random.random()
+        if kind < 0.7:
+            laddr, sector, word = random.choice(words[:3]) if random.random() < 0.7 else random.choice(words)
+            aop, asize = random.choice(ATOMIC_OPS)
+            bench.atomic(laddr, sector, word + random.randrange(2) * (1 - asize), aop, asize)
+        elif kind < 0.85:
+            laddr = random.choice(hot)
+            sectors = random.randrange(1, 16)
+            bench.store(laddr, sectors, mask=partial_mask(sectors) if random.random() < 0.5 else None)
+        elif kind < 0.97:
+            bench.load(random.choice(hot), random.randrange(1, 16))
+        else:
+            # Misses to the same sets push the hot lines out now and then
+            bench.load(line(random.choice([40, 41]), random.randrange(8, TAGS)), 0xF)
+    await bench.drain(100000)
+    for laddr in hot:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_atomic_throughput(dut):
+    """FP32 adds to one address from four tiles, one request a cycle."""
+    bench = Bench(dut, latency=20)
+    await bench.start()
+    bench.credit_delay = (1, 1)
+    laddr = line(12, 5)
+    count = 1500
+    skip = 100
+    # Cold start: the first atomic fetches the line and the next ones queue
+    for index in range(count):
+        operand = random.choice([0x3F800000, 0x40000000, 0xBF000000, random.getrandbits(32)])
+        bench.atomic(laddr, 1, 5, AOP_FADD32, 0, operand, src=index % N_CU)
+    await bench.drain()
+    cycles = bench.atomic_cycles[0]
+    assert len(cycles) == count, f"{len(cycles)} atomics counted, {count} answered"
+    window = cycles[-1] - cycles[skip] + 1
+    rate = (count - skip) / window
+    dut._log.info("same-address FP32 adds: %.3f atomics per cycle over %d cycles", rate, window)
+    assert rate >= 0.9, f"{rate:.3f} atomics per cycle, need 0.9"
+    bench.load(laddr, 0xF)
     await bench.drain()
 
 
@@ -571,8 +891,8 @@ async def test_random_mix(dut):
         kind = random.random()
         if kind < 0.35:
             bench.store(laddr, random.randrange(1, 16))
-        elif kind < 0.37:
-            bench.atomic(laddr)
+        elif kind < 0.45:
+            bench.random_atomic(laddr)
         else:
             bench.load(laddr, random.randrange(1, 16))
     await bench.drain(200000)

@@ -15,7 +15,7 @@ register block reports errors and counts traffic.
  [rl_xbar]            16 request VOQs, 16 response queues, age-aware RR
       |                 ^
  [rl_l2_bank] x4      128 KiB, 16-way, P0..P5 pipeline, 32 MSHRs,
-      |               48-entry replay queue, write-back buffer
+      |               48-entry replay queue, write-back buffer, atomic ALU
  [rl_mem_mux] x2                        [rl_csr] -- APB, o_irq
       |
  AXI4 DRAM port 0 (banks 0, 1)   AXI4 DRAM port 1 (banks 2, 3)
@@ -44,15 +44,16 @@ register block reports errors and counts traffic.
   48-entry replay queue, fetch and merge of missing bytes on a full read of a
   partial sector, 4-beat write-backs with strobes, and AXI read-error
   propagation.
+- Atomics at the L2: 32- and 64-bit add, signed and unsigned min and max,
+  and, or, xor, exchange and CAS, FP32 and packed FP16x2 add (round to nearest
+  even, subnormals kept), one word forwarded from atomic to atomic so one
+  address takes one atomic a cycle.
 - Registers: ID, host window base, limit and enable, sticky error status with
   the first error's cause and address, interrupt enable, and 64-bit counters
   (cycles, response beats per port, R and W beats per DRAM port, atomics per
   bank), with a C header in `sw/rl_regs.h`.
 
-The atomic ALU (`rl_l2_atom`, with its dual-path FP32 and FP16x2 adders) is
-built and tested on its own but not yet connected to the banks, so atomics at
-the ports get an error response. The host window with system scope (`rl_sys`)
-is not built: the host port stays idle, the window registers have no effect on
+The host window with system scope (`rl_sys`) is not built: the host port stays idle, the window registers have no effect on
 traffic, and a system-scope access behaves as a device-scope one.
 
 ## Documents
@@ -90,23 +91,24 @@ the machine. `make model` runs the Rumur models (Debian package `rumur`) and
 | L2 hit bandwidth, four-sector bypass loads to resident lines, 20,000 cycles | at least 80% of 256 B/cycle | 90.8% | `make test` (`test_target_hit_bandwidth`) |
 | Miss streaming, 1 MiB read, 200-cycle memory, worse DRAM port data-busy | at least 85% | 100% | `make test` (`test_dr11_streaming_misses`) |
 | Fence latency, last older store acknowledgment to release-fence response, ports 86% busy | at most 4 cycles | 3 cycles (worst of 3,827) | `make test` (`test_target_fence_latency`) |
+| Hot-address FP32 atomic adds from four ports to one address | at least 0.9 atomics/cycle | 1.000 | `make test` (`test_target_hot_atomics`) |
 | Atomic ALU alone, worst setup slack at the slow corner (loop) | 3.125 ns clock | +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
 | `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 117,693, 6, +1,110 ps | `make synth SYN_DESIGN=rl_l1` |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
 | `rl_mem_mux` synthesized alone | 3.125 ns clock | 3,260, 0, +1,032 ps | `make synth SYN_DESIGN=rl_mem_mux` |
 
-Synthesis figures are before placement, with no wire delay. The hot-address
-atomic target is not measured yet, because the atomic unit is not connected.
+Synthesis figures are before placement, with no wire delay.
 
 ## Known issues
 
-- The system-scope unit is not built, and the atomic unit is not connected to
-  the banks (see Features).
-- The tests listed in `dv/cocotb/known_failures.txt` fail until those units
-  land, each for the reason given there.
-- `rl_l2_bank` does not pass the synthesis flow's memory check: the replay
-  queue's descriptor array is inferred as 64 x 74 bits, over the flow's
-  4,096-bit limit for flop arrays. The whole top has not been synthesized.
+- The system-scope unit (`rl_sys`) is not built (see Features).
+- The whole top has not been synthesized, and `rl_l2_bank` has been
+  synthesized alone only while its timing was being checked. Before placement
+  the bank shows a path of about -17.3 ns into the MSHR fill RAM's write mask,
+  which is one net with a fanout of 257 that the flow buffers only at
+  placement.
 - The crossbar alone is about 520,000 cells before placement, almost all in
   its 32 flop queues of full 64 B beats.
-- Planted fault 19 is waived (reason in `dv/mutants/waivers.tsv`).
+- `rtl/l2/rl_l2_pipe.sv` holds about 715 lines of logic, over the 600-line
+  split of the house style.
+- Planted faults 19 and 20 are waived (reasons in `dv/mutants/waivers.tsv`).
