@@ -4,7 +4,7 @@ PYTHON     ?= python3
 VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
-FLOW_HOME  ?= /opt/orfs/flow
+FLOW_HOME  ?=
 JOBS       ?= $(shell nproc)
 
 RTL_FILES  := $(shell grep -v '^\s*\(#\|$$\)' rtl/rl.f)
@@ -111,6 +111,7 @@ SYN_EXPECT  = $(if $(filter rl_top,$(SYN_DESIGN)),--expect 'g_tile*u_l1' u_xbar 
 
 .PHONY: synth mutants
 synth:
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }
 	mkdir -p $(SYN_BUILD)
 	$(SYN_FLOW) synth vars
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/report.py --work $(SYN_BUILD) --design $(SYN_DESIGN) $(SYN_EXPECT)
