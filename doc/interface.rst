@@ -244,7 +244,7 @@ held in the tile until that condition holds and is then written like a store,
 while younger requests of its warp flow past it. An acquire, after its own
 access, clears the L1 of its CU when its scope is device or system, and then
 responds. A system-scope acquire also advances the generation of the host window
-(see the System scope section), and it advances the generation in every bank
+(see Host port and system scope), and it advances the generation in every bank
 before it clears the L1. An acq_rel access does its release part first.
 
 
@@ -359,6 +359,11 @@ Errors
        them gets one error response. A later request fetches again
    * - AXI write error on a write-back
      - The line's data is lost; no response carries an error
+   * - AXI read error on a host fetch
+     - As for a DRAM fetch, logged as ``HOST_READ``
+   * - AXI write error on a write-through
+     - The store's or atomic's response carries the error bit, logged as
+       ``HOST_WRITE``
 
 A request is malformed when any of these holds: a reserved opcode, a reserved
 atomic operation, an FP add with ``asize`` 1, scope 3, a warp of 48 or more, an
@@ -394,12 +399,114 @@ response is presented for a request accepted before reset, and the L1 and L2
 contents, including dirty lines not yet written back, are lost. The DRAM, host
 and CU models are reset with the block.
 
-Host port
----------
+Host port and system scope
+--------------------------
 
-The host window, generations and system-scope acquires come with the
-system-scope unit, which is not built in this release. Until then the host port
-issues nothing (its valids are low and its RREADY and BREADY are high).
+The host window is a range of line addresses whose memory lives behind the
+host port instead of DRAM. A line is a *window line* when ``WIN_CTRL.ENABLE``
+is 1 and its line address lies between ``WIN_BASE`` and ``WIN_LIMIT``, both
+included. The L2 caches window lines like any other line, with three
+differences: a miss fetches from the host port, a store or atomic is written
+through to the host port and acknowledged only after the host's write
+response, and the L2 copy is dropped lazily after every system-scope acquire
+by a 4-bit *generation*. Window lines are never dirty and never written to
+DRAM. The L1 treats window lines like any other line.
+
+Fetches from the host look like DRAM fetches: one INCR burst of 32 B beats
+(AxSIZE 5, AxLEN 0 to 3) for the span of missing sectors, with ARID
+``{bank[1:0], MSHR index[4:0]}``. Up to 32 reads of each bank can be
+outstanding, two reads with one ID are issued only for one line, and read data
+of different IDs can be interleaved. The fetched bytes merge only into bytes
+that are not valid, as for DRAM.
+
+Write-through
+~~~~~~~~~~~~~
+
+A store or atomic to a window line is performed at the L2 like any other, and
+its bank then writes the bytes it changed to the host: one 4-beat INCR write
+from the line base (AWLEN 3, AWSIZE 5) whose strobes cover exactly the bytes
+that the store wrote, or the word that the atomic wrote. All write-throughs of
+one bank use AWID ``{bank[1:0], 5'b00000}`` and are issued in the order they
+were performed, so the host completes them in that order. Write-throughs of
+different banks are not ordered with each other.
+
+The response of a window store or atomic (the store's acknowledgment, or the
+atomic's old value) is presented only after the write response of its
+write-through has returned. A release therefore completes only once the host
+holds every older window store of its warp. With an error write response the
+response carries the error bit, ``HOST_WRITE`` is logged with the line
+address, and the L2 copy keeps the written bytes. Window atomics are atomic
+among the compute units, not against the host.
+
+Generations
+~~~~~~~~~~~
+
+The block keeps a current generation G (``GENERATION``, 0 after reset). Every
+window line carries the generation that was current when it was allocated.
+A system-scope acquire (a load-acquire, an acquire or acq_rel atomic, or an
+acquire or acq_rel fence, each with scope 2) *advances* the generation to G+1
+modulo 16 after its own access, waits until every bank uses the new value, and
+only then clears its L1 and responds. Acquires of several compute units that
+wait at the same time can share one advance, but every acquire's advance
+happens after the acquire asked for it.
+
+A request that looks up a window line of another generation finds it *stale*:
+the bank clears the whole line, so that no byte of the old copy survives, and
+the request continues as a miss (a fetch from the host) or an allocating store.
+One exception keeps a polling loop from starving: a load or atomic that was
+already waiting for a host fetch of its line when the generation advanced is
+served once from that fetch, even though the line it fills is stale.
+
+From these rules, a load or atomic of a warp whose system-scope acquire
+responded before the load was accepted returns, for every byte of a window
+line, the host memory's value at some point after that acquire was accepted,
+or the value of a store of the compute units that the memory-ordering rules
+allow. A host write that completed before the acquire was accepted is
+therefore seen.
+
+A generation value is used again only after every line that still carries it
+has been cleared. A *scrubber* in each bank walks the 64 sets and clears stale
+window lines, using pipeline slots that nothing else wants. A value is free
+again after a sweep of every bank that began once the value had retired and
+once no host fetch allocated under it was still outstanding. If the next value
+is not free, the advance waits, and while it waits the scrubbers take priority
+over requests, so a sweep takes at most a few hundred cycles. ``SCRUB_STATUS``
+shows the sweeping banks and a waiting advance.
+
+Changing the window
+~~~~~~~~~~~~~~~~~~~
+
+Every L2 line records at allocation whether it was a window line. A request
+that finds its line cached with the other kind (because the window was moved or
+switched since) evicts the line first, writing it back to DRAM if it is dirty,
+and then continues as a miss or an allocating store of the new kind. A write to
+``WIN_CTRL`` waits for the window traffic in flight (see Host window
+registers), so no fetch or write-through crosses a change of the window.
+
+Where window requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two window stores of one bank
+     - Written through in the order they were performed at the L2
+   * - A host fetch of a line with a write-through still outstanding
+     - The fetch waits until that write-through's write response has returned
+   * - A load of a window line with a write-through outstanding that it hits
+     - Served from the L2, which already holds the store's bytes
+   * - A host write and a compute-unit store to one byte
+     - Order free; a load after a later system-scope acquire returns one of the
+       two
+   * - Read error on a host fetch
+     - As for DRAM, with cause ``HOST_READ``
+   * - A system-scope acquire while the next generation is not yet free
+     - Waits for the scrubbers; no request is lost or answered twice
+
+The host port's RREADY and BREADY are normally high, and its valids are low
+while reset is asserted.
 
 Registers
 ---------
@@ -513,10 +620,6 @@ or write-through is outstanding. While it waits, the banks hold back new window
 fetches and write-throughs, so the write completes once those already
 outstanding have finished, and it always takes at least two access cycles. A
 write to ``WIN_CTRL`` without PSTRB bit 0 changes nothing and is not held.
-
-Until the system-scope unit is built, no window traffic exists, so a held write
-takes exactly two access cycles, ``GENERATION`` and ``SCRUB_STATUS`` read 0,
-and the window registers have no effect on the traffic.
 
 Errors and interrupt
 ~~~~~~~~~~~~~~~~~~~~

@@ -50,6 +50,10 @@ package rl_pkg;
   localparam int unsigned L2_PAYLOAD = 4;
   localparam int unsigned L2_PAYLOAD_W = 2;
   localparam int unsigned L2_GEN_W = 4;
+  localparam int unsigned N_GEN = 1 << L2_GEN_W;
+  localparam int unsigned L2_WORD_W = 3;
+  localparam int unsigned L2_WT = 8;
+  localparam int unsigned L2_WT_CNT_W = 4;
   localparam int unsigned L2_INIT_CYCLES = L2_SETS;
 
   // Crossbar queues
@@ -243,6 +247,32 @@ package rl_pkg;
     logic [L2_GEN_W-1:0]  gen;
     logic [LINE_W-1:0]    data;
   } l2_fill_t;
+
+  // What a window store or atomic answers once its write-through completes.
+  // An atomic's old value comes back in the lanes of its word.
+  typedef struct packed {
+    xid_t                 id;
+    logic [2:0]           op;
+    logic [CU_W-1:0]      dst;
+    logic                 half;
+    logic                 asize;
+    logic [L2_WORD_W-1:0] word;
+    logic [63:0]          old;
+  } l2_wt_rsp_t;
+
+  // Window store or atomic from the bank pipeline to its write-through unit
+  typedef struct packed {
+    logic [LADDR_W-1:0]    laddr;
+    logic [LINE_BYTES-1:0] strb;
+    logic [LINE_W-1:0]     data;
+    l2_wt_rsp_t            rsp;
+  } l2_wt_req_t;
+
+  // Completed write-through, back to the bank pipeline's P0
+  typedef struct packed {
+    l2_wt_rsp_t rsp;
+    logic       err;
+  } l2_wt_ack_t;
 
   // Error causes reported to the status register
   typedef enum logic [2:0] {
