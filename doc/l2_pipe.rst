@@ -7,12 +7,16 @@ descriptor in the replay queue and is issued again once its cause has cleared.
 ``rl_l2_bank`` joins the pipeline to the bank's MSHR file (``rl_l2_mshr``),
 which owns the AXI ports.
 
-The pipeline is split over five files. ``rl_l2_pipe`` holds P0 to P2, the tag
-array, the pseudo-LRU bits and the response credits. ``rl_l2_pipe_data`` holds
-P3 to P5 with the data and byte-valid arrays and the atomic ALU
-(``rl_l2_atom``). ``rl_l2_pipe_input`` collects crossbar beats and keeps the
-store and atomic payloads, ``rl_l2_pipe_replay`` is the replay queue, and
-``rl_l2_pipe_pkg`` has the types they share.
+The pipeline is split over seven files. ``rl_l2_pipe`` holds the stage
+registers, the tag array and the pseudo-LRU bits, and joins the other parts.
+``rl_l2_pipe_front`` is P0 and P1: the response credits, the issue choice, the
+tag compare and the same-set and same-line flags. ``rl_l2_pipe_decide`` is P2:
+the bypass of tag state written since the tag read, the hazard checks, the
+victim choice and the decision. ``rl_l2_pipe_data`` holds P3 to P5 with the
+data and byte-valid arrays and the atomic ALU (``rl_l2_atom``).
+``rl_l2_pipe_input`` collects crossbar beats and keeps the store and atomic
+payloads, ``rl_l2_pipe_replay`` is the replay queue, and ``rl_l2_pipe_pkg``
+has the types they share.
 
 Stages
 ------

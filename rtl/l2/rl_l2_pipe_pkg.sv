@@ -16,6 +16,13 @@ package rl_l2_pipe_pkg;
   // input FIFO and three new requests in P1 to P3 may still need an entry.
   localparam int unsigned RQ_MARGIN = 5;
 
+  // Older passes a P2 pass is checked against, from the oldest to the youngest
+  localparam int unsigned N_OLDER = 4;
+  localparam int unsigned OLD_P6 = 0;
+  localparam int unsigned OLD_P5 = 1;
+  localparam int unsigned OLD_P4 = 2;
+  localparam int unsigned OLD_P3 = 3;
+
   // Tag and state of one way
   typedef struct packed {
     logic [L2_TAG_W-1:0] tag;

@@ -25,6 +25,8 @@ SOURCES = [
     "rtl/l2/rl_l2_pipe_input.sv",
     "rtl/l2/rl_l2_pipe_replay.sv",
     "rtl/l2/rl_l2_pipe_data.sv",
+    "rtl/l2/rl_l2_pipe_front.sv",
+    "rtl/l2/rl_l2_pipe_decide.sv",
     "rtl/l2/rl_l2_pipe.sv",
     "rtl/l2/rl_l2_bank.sv",
     "rtl/l2/rl_mem_mux.sv",
