@@ -579,41 +579,33 @@ class MemoryModel:
                 entry = entries[index]
                 write = entry.write
                 respond = write.respond
-                seen = respond is not None and respond < bound
+                must_see = (respond is not None and respond < bound) or write.uid in floor
                 if own and held and entry.accept >= accept:
+                    # Writes of other warps can pass a held reader, so they are candidates
+                    # that it must see only when seen or in its floor
                     if write.warp == warp:
                         continue
                     lanes = entry.lanes & open_lanes
-                    if lanes:
-                        cands.append((entry, lanes))
-                        if seen or write.uid in floor:
-                            groups.append((lanes, entry.accept))
-                            open_lanes &= ~entry.lanes
-                            warp_lanes[write.warp] = warp_lanes.get(write.warp, 0) | entry.lanes
-                    continue
-                if write.release:
+                elif write.release:
                     # Other warps of a CU can pass a release write that its tile still
                     # holds, so only the same warp's younger writes are known to follow
                     # it, and only its own warp must see it before it responds
                     lanes = entry.lanes & want & ~warp_lanes.get(write.warp, 0)
-                    if not lanes:
-                        continue
-                    cands.append((entry, lanes))
-                    if (own and write.warp == warp) or seen or write.uid in floor:
-                        groups.append((lanes, entry.accept))
-                        open_lanes &= ~entry.lanes
-                        warp_lanes[write.warp] = warp_lanes.get(write.warp, 0) | entry.lanes
-                    continue
-                must_see = own or seen or write.uid in floor
+                    must_see = must_see or (own and write.warp == warp)
+                else:
+                    lanes = entry.lanes & open_lanes
+                    must_see = must_see or own
+
+                # A must-see write hides its warp's older release writes in all its lanes,
+                # also where a younger must-see write already hides it
                 if must_see:
                     warp_lanes[write.warp] = warp_lanes.get(write.warp, 0) | entry.lanes
-                lanes = entry.lanes & open_lanes
+                    open_lanes &= ~entry.lanes
                 if not lanes:
                     continue
                 cands.append((entry, lanes))
                 if must_see:
                     groups.append((lanes, entry.accept))
-                    open_lanes &= ~entry.lanes
                     if not open_lanes and not log.releases:
                         break
         covered = 0

@@ -5,7 +5,7 @@ import random
 
 import pytest
 
-from rl_model import atomic_result
+from rl_model import atomic_result, lanes_of
 from rl_scoreboard import Scoreboard
 from rl_types import BEAT_BYTES, LINE_BYTES, SECTOR_BYTES, Aop, Op, Request, RspBeat, Scope, Sem
 
@@ -684,6 +684,54 @@ def test_cu_contract():
         trace.accept(13, 0, load(4, 1))
     trace.load_rsp(20, 0, acquire)
     trace.accept(21, 0, load(3, 2))
+
+
+# Release writes hidden by younger writes of their warp
+
+def hidden_release_trace():
+    """CU 0: store-release of warp 1 still held in the tile, a release atomic of warp 0 over
+    byte 5, then acknowledged stores to byte 5 by warp 1 and, after it, warp 2."""
+    trace = Trace()
+    release = store(1, 1, {5: 0x11}, scope=Scope.DEVICE, sem=Sem.RELEASE)
+    trace.accept(10, 0, release)
+    reader = atomic(0, 1, 4, Aop.OR, 0, sem=Sem.RELEASE)
+    trace.accept(11, 0, reader)
+    same_warp = store(1, 2, {5: 0x22})
+    trace.accept(12, 0, same_warp)
+    trace.beat(14, 0, same_warp)
+    other_warp = store(2, 1, {5: 0x33})
+    trace.accept(13, 0, other_warp)
+    trace.beat(15, 0, other_warp)
+    return trace, trace.sb.pending[(0, 0, 1)].access
+
+
+def test_held_reader_hides_release_behind_covered_younger_write():
+    """The warp 1 store hides the warp's older release even though the warp 2 store already
+    covers its byte. Port events never make a younger write must-see for a held reader (its
+    bound is its acceptance), so the reader's bound is moved past both acknowledgments."""
+    trace, access = hidden_release_trace()
+    model = trace.sb.model
+    want = lanes_of(1 << 5)
+    log = model.logs[LINE]
+    held = model._scan(log, 0, access.accept, 20, 20, frozenset(), want, 0, held=True)
+    assert held.allowed(5) == {0x33}
+
+    # A plain reader of another warp agrees, apart from the unanswered atomic
+    plain = model._scan(log, 0, 20, 20, 20, frozenset(), want, 3)
+    assert plain.allowed(5) == {0x33, None}
+
+    access.bounds[LINE] = 20
+    model._check_read(access, LINE, 20, 0x33 << 40, want, "held reader")
+    with pytest.raises(AssertionError, match=r"held reader: byte 0x4005 read 0x11 at cycle 20, allowed {0x33}"):
+        model._check_read(access, LINE, 20, 0x11 << 40, want, "held reader")
+
+
+def test_held_reader_may_read_release_passed_by_unseen_writes():
+    """With its real bound the same reader may still return the held release."""
+    trace, access = hidden_release_trace()
+    trace.atomic_rsp(20, 0, trace.sb.pending[(0, 0, 1)].req, 0x11 << 8)
+    trace.beat(21, 0, trace.sb.pending[(0, 1, 1)].req)
+    trace.sb.final_check()
 
 
 # Reset
