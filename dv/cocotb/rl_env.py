@@ -1,6 +1,8 @@
 """Rillet-L2 top-level testbench environment."""
 
+import json
 import logging
+import os
 import random
 from collections import deque
 
@@ -49,6 +51,20 @@ AXI_SIZE_32B = 5
 # Scope engine and atomic unit presence
 SCOPE_ENGINE_BUILT = True
 ATOMIC_UNIT_BUILT = True
+
+
+def record_figure(label, value, required, unit, bound="at least"):
+    """Keep a measured target figure for the run summary. bound is "at least" or "at most"."""
+    path = os.environ.get("RL_FIGURES")
+    if not path:
+        return
+    figures = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            figures = json.load(handle)
+    figures[label] = {"value": value, "required": required, "unit": unit, "bound": bound}
+    with open(path, "w") as handle:
+        json.dump(figures, handle)
 
 
 def line_of(la):

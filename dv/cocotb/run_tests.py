@@ -32,8 +32,14 @@ BUILD_ARGS = [
 ]
 PLUSARGS = ["+verilator+rand+reset+2"]
 
-# Tests that measure a target figure
-TARGET_TESTS = ("test_target_hit_bandwidth", "test_dr11_streaming_misses", "test_target_hot_atomics")
+# The requirements' targets: the test that measures each and the label of its figure
+TARGETS = {
+    "test_target_hit_bandwidth": "L2 hit bandwidth",
+    "test_dr11_streaming_misses": "Miss streaming, DRAM R data-busy (worse port)",
+    "test_target_hot_atomics": "Hot-address FP32 atomics at one bank",
+    "test_target_fence_latency": "Release fence latency after the last older store acknowledgment (worst)",
+}
+BOUNDS = ("at least", "at most")
 
 # Long tests start first so the parallel run ends sooner
 LONG_FIRST = ("test_target_", "test_dr11_", "test_random_", "test_dr01_", "test_dr08_", "test_atomic_cas_dirty")
@@ -139,7 +145,62 @@ def run_one(build_dir, module, name):
 
 
 def shown(value):
+    if isinstance(value, int):
+        return str(value)
     return f"{value:.1f}" if abs(value) >= 10 else f"{value:.3f}"
+
+
+def verdict(figure):
+    """PASS or MISS for a recorded figure, or None when it cannot be read."""
+    try:
+        value = float(figure["value"])
+        required = float(figure["required"])
+        bound = figure.get("bound", "at least")
+    except (KeyError, TypeError, ValueError):
+        return None
+    if bound not in BOUNDS:
+        return None
+    met = value >= required if bound == "at least" else value <= required
+    return "PASS" if met else "MISS"
+
+
+def summarize_targets(names, figures):
+    """Print every target of the selected tests and any other recorded figure. Returns the
+    targets without a usable figure and those that missed. A test that misses its target fails
+    on its own, so only a missing figure fails the run here."""
+    selected = [name for name in TARGETS if name in names]
+    labels = set(TARGETS.values())
+    others = [label for label in figures if label not in labels]
+    if not selected and not others:
+        return [], []
+    print()
+    print("Target figures")
+    unmeasured = []
+    missed = []
+    for name, label in TARGETS.items():
+        if name not in selected:
+            print(f"  {label}: not run in this selection")
+            continue
+        figure = figures.get(label)
+        result = verdict(figure) if figure is not None else None
+        if result is None:
+            print(f"  {label}: unmeasured ({name} recorded no usable figure) FAIL")
+            unmeasured.append(name)
+            continue
+        print(f"  {label}: {shown(figure['value'])} {figure['unit']} "
+              f"(requirement {figure.get('bound', 'at least')} {figure['required']} {figure['unit']}) {result}")
+        if result == "MISS":
+            missed.append(name)
+    for label in others:
+        figure = figures[label]
+        result = verdict(figure)
+        if result is None:
+            print(f"  {label}: unreadable figure {figure} FAIL")
+            unmeasured.append(label)
+        else:
+            print(f"  {label}: {shown(figure['value'])} {figure['unit']} "
+                  f"(requirement {figure.get('bound', 'at least')} {figure['required']} {figure['unit']}) {result}")
+    return unmeasured, missed
 
 
 def worker(build_dir, module, name):
@@ -197,14 +258,11 @@ def main():
     failed = []
     expected = []
     figures = {}
-    unmeasured = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {name: pool.submit(run_one, build_dir, modules[name], name) for name in names}
         for name in names:
             ok, ran, found, seconds, reason = futures[name].result()
             figures.update(found)
-            if name in TARGET_TESTS and not found:
-                unmeasured.append(name)
             note = f" ({reason})" if reason else ""
             if name in listed and ok:
                 print(f"passed (listed as known failure) {name} {seconds:.0f} s", flush=True)
@@ -216,24 +274,20 @@ def main():
                 print(f"{'PASS' if ok else 'FAIL'} {name} {seconds:.0f} s{note}", flush=True)
                 (passed if ok else failed).append(name)
 
-    if figures or unmeasured:
-        print()
-        print("Target figures")
-        for label, figure in figures.items():
-            verdict = "PASS" if figure["value"] >= figure["required"] else "MISS"
-            print(f"  {label}: {shown(figure['value'])} {figure['unit']} "
-                  f"(requirement at least {figure['required']} {figure['unit']}) {verdict}")
-        for name in unmeasured:
-            print(f"  {name}: not measured")
-    if failed or expected:
+    unmeasured, missed = summarize_targets(names, figures)
+    if failed or expected or unmeasured:
         print()
     if failed:
         print("Failed: " + " ".join(failed))
         print(f"Logs are in {build_dir / 'tests'}")
     if expected:
         print(f"Known failures ({len(expected)}): " + " ".join(expected))
+    if unmeasured:
+        print("Unmeasured targets: " + " ".join(unmeasured))
+    if missed:
+        print("Missed targets: " + " ".join(missed))
     print(f"{len(passed)} passed, {len(failed)} failed")
-    return 0 if (passed or expected) and not failed else 1
+    return 0 if (passed or expected) and not failed and not unmeasured else 1
 
 
 if __name__ == "__main__":

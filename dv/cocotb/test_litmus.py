@@ -6,7 +6,7 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import Event, RisingEdge
 
-from rl_env import INIT_CYCLES, Env, blocks_warp, fence, line_of, load, store
+from rl_env import INIT_CYCLES, Env, blocks_warp, fence, line_of, load, record_figure, store
 from rl_types import LINE_BYTES, N_BANK, N_CU, SECTOR_BYTES, Scope, Sem, bank_of
 
 WORD_BYTES = 4
@@ -1253,7 +1253,7 @@ class FenceLatency:
         return counted, worst
 
 
-async def fence_latency(dut, seed, name, latency, load_share, rounds):
+async def fence_latency(dut, seed, name, latency, load_share, rounds, figure_label=None):
     env = await setup(dut, seed, latency=latency)
     test = Directed(env, 0xF0 + seed % 16)
     rng = test.rng
@@ -1290,6 +1290,8 @@ async def fence_latency(dut, seed, name, latency, load_share, rounds):
                   span)
     counted, worst = figure.report(name)
     test.report(name)
+    if figure_label is not None and worst is not None and counted >= MIN_COUNTED:
+        record_figure(figure_label, worst, FENCE_LATENCY_LIMIT, "cycles", bound="at most")
     assert min(busy) >= STREAM_BUSY, f"{name}: response traffic did not stream on every port ({min(busy):.0f}% busy)"
     assert counted >= MIN_COUNTED, f"{name}: only {counted} trials could be counted"
     assert worst <= FENCE_LATENCY_LIMIT, (f"{name}: a device release fence answered {worst} cycles after its last "
@@ -1298,7 +1300,8 @@ async def fence_latency(dut, seed, name, latency, load_share, rounds):
 
 @cocotb.test()
 async def test_target_fence_latency(dut):
-    await fence_latency(dut, 601, "fence latency", 60, load_share=0.3, rounds=80)
+    await fence_latency(dut, 601, "fence latency", 60, load_share=0.3, rounds=80,
+                        figure_label="Release fence latency after the last older store acknowledgment (worst)")
 
 
 @cocotb.test()
