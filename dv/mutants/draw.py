@@ -96,6 +96,8 @@ def main() -> int:
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="rillet")
+    parser.add_argument("--control", type=int, default=None,
+                        help="rows drawn from control lines (half of --count, rounded up, by default)")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -110,7 +112,7 @@ def main() -> int:
             if (str(item[0].relative_to(ROOT)), str(item[1])) not in taken]
     control = [item for item in pool if CONTROL_WORDS.search(item[2])]
     data = [item for item in pool if not CONTROL_WORDS.search(item[2])]
-    want_control = (args.count + 1) // 2
+    want_control = (args.count + 1) // 2 if args.control is None else min(args.control, args.count)
     picks = shuffled(control, args.seed)[:want_control]
     picks += shuffled(data, args.seed)[:args.count - len(picks)]
 
