@@ -676,3 +676,48 @@ fail.
 
 Run them from the repository root with
 ``python3 -m pytest -q dv/cocotb/test_model_unit.py``.
+
+Unit testbenches
+----------------
+
+Every unit has its own cocotb testbench on Verilator, in a folder of
+``dv/unit`` with its wrapper, its test modules and a short ``run.py`` that
+names the sources, the top module and the test modules. They all go through
+one runner, ``dv/unit/runner.py``. It builds with ``--assert``, ``--x-assign
+unique`` and ``--x-initial unique``, runs with ``+verilator+rand+reset+2`` and
+counts the test cases of the cocotb results file. It prints ``<unit>: N
+passed, N failed`` and fails when a test failed, when no test ran or when the
+simulator left no results. ``make test-units`` runs every unit, and one unit
+runs with
+
+.. code-block:: sh
+
+   python3 dv/unit/<unit>/run.py --build <folder> [--test <name>] [--seed <n>]
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Top
+     - Tests
+   * - ``common``
+     - ``rl_arb_rr_age`` (four inputs, age limit 16)
+     - 3
+   * - ``xbar``
+     - ``rl_xbar``
+     - 5
+   * - ``l1``
+     - ``tb_l1`` (``test_l1`` and ``test_scope``)
+     - 19
+   * - ``l2``
+     - ``tb_l2_bank``
+     - 21
+   * - ``l2_mshr``
+     - ``tb_l2_mshr``
+     - 8
+   * - ``atom``
+     - ``rl_l2_atom``
+     - 8
+   * - ``csr``
+     - ``tb_csr``
+     - 12

@@ -1,49 +1,26 @@
-"""Build the APB register block with Verilator and run its cocotb unit tests."""
+#!/usr/bin/env python3
+"""APB register block unit tests."""
 
-import argparse
 import sys
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+sys.path.append(str(Path(__file__).resolve().parents[1]))
+from runner import ROOT, Unit, main  # noqa: E402
 
-HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
-
-
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default="build/unit/csr", help="build folder")
-    parser.add_argument("--test", default=None, help="run one test by name")
-    parser.add_argument("--seed", default=1, type=int)
-    args = parser.parse_args()
-    build = Path(args.build).resolve()
-
-    sources = [ROOT / "rtl/rl_pkg.sv", ROOT / "rtl/csr/rl_csr_counter.sv", ROOT / "rtl/csr/rl_csr.sv",
-               HERE / "tb_csr.sv"]
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="tb_csr",
-        build_dir=build,
-        build_args=["--assert", "-Wall", "-Wno-fatal", str(ROOT / "lint/verilator.vlt"),
-                    "--x-assign", "unique", "--x-initial", "unique", "-O2"],
-        timescale=("1ns", "1ps"),
-        always=False,
-    )
-    results = runner.test(
-        hdl_toplevel="tb_csr",
-        test_module="test_csr",
-        test_dir=build,
-        build_dir=build,
-        testcase=args.test,
-        seed=args.seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed + 1}"],
-        extra_env={"PYTHONDONTWRITEBYTECODE": "1"},
-    )
-    tests, failed = get_results(results)
-    print(f"csr unit tests: {tests - failed} of {tests} passed")
-    return 1 if failed or tests == 0 else 0
-
+UNIT = Unit(
+    name="csr",
+    top="tb_csr",
+    sources=[
+        "rtl/rl_pkg.sv",
+        "rtl/csr/rl_csr_counter.sv",
+        "rtl/csr/rl_csr.sv",
+        "dv/unit/csr/tb_csr.sv",
+    ],
+    tests=["test_csr"],
+    build_args=["-Wall", "-Wno-fatal", str(ROOT / "lint" / "verilator.vlt"), "-O2"],
+    timescale=("1ns", "1ps"),
+    seed=1,
+)
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(UNIT))

@@ -1,31 +1,20 @@
 #!/usr/bin/env python3
-"""Build the L1 tile with Verilator and run its cocotb unit tests."""
+"""L1 tile and scope engine unit tests."""
 
-import argparse
-import os
 import sys
 from pathlib import Path
 
-sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.append(str(Path(__file__).resolve().parents[1]))
+from runner import Unit, main  # noqa: E402
 
-
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default="build/unit/l1", help="build folder")
-    parser.add_argument("--test", default=None, help="run only this test")
-    args = parser.parse_args()
-    os.environ["SIM_BUILD"] = str(Path(args.build).resolve())
-    if args.test:
-        os.environ["L1_TESTCASE"] = args.test
-
-    import test_l1
-    try:
-        test_l1.test_l1_runner()
-    except AssertionError as failure:
-        print(f"l1 unit tests: {failure}")
-        return 1
-    return 0
-
+UNIT = Unit(
+    name="l1",
+    top="tb_l1",
+    sources=["rtl/rl_pkg.sv", "rtl/common/*.sv", "rtl/l1/*.sv", "dv/unit/l1/tb_l1.sv"],
+    tests=["test_l1", "test_scope"],
+    build_args=["-Wno-fatal", "-Wno-UNUSEDPARAM", "-j", "4"],
+    timescale=("1ns", "1ps"),
+)
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(UNIT))
