@@ -720,4 +720,24 @@ runs with
      - 8
    * - ``csr``
      - ``tb_csr``
-     - 12
+     - 13
+
+Planted faults
+--------------
+
+The planted faults of ``dv/mutants`` check that the unit tests catch real
+bugs. Each row of its table is one RTL line drawn at random (seed ``rillet``)
+with a one-token fault, such as ``==`` turned into ``!=`` or a reset value of
+zero turned into ones, and the test that must catch it. The table was written
+before any run, and half of the rows are on control lines. ``make mutants``
+plants each row in a copy of the repository and runs its test there. A row is
+killed only when the test fails on a check or on the testbench's cycle
+watchdog. A build error or a wall-clock time-out is no kill.
+
+The table has 38 rows: 30 from the first draw over the common blocks, the
+crossbar, the L1 tile and the L2 bank and MSHR files, and eight more over the
+scope engine (three), the atomic ALU (three) and the register block (two).
+Of these, 34 are killed, two are waived (19 and 20) and two are proved
+equivalent to the design (33 and 35, by ``dv/mutants/prove.py`` with eqy or
+the Yosys equivalence passes). The table allows at most two waivers. The
+reasons and the proofs are in the folder's README.

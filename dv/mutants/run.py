@@ -19,7 +19,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 MAX_WAIVERS = 2
-COPY_ITEMS = ["rtl", "dv", "lint", "syn", "Makefile"]
+COPY_ITEMS = ["rtl", "dv", "lint", "syn", "sw", "Makefile"]
 RESULT_LINE = re.compile(r"^(?:\S+: )?(\d+) passed, (\d+) failed", re.MULTILINE)
 COCOTB_LINE = re.compile(r"TESTS=(\d+) PASS=(\d+) FAIL=(\d+)")
 
@@ -35,8 +35,8 @@ def command_for(test: str, build: Path):
     return cmd
 
 
-def run_one(row, work: Path, timeout: int):
-    copy = work / f"m{row['id']}"
+def make_copy(row, copy: Path) -> bool:
+    """Copy the repository to copy and plant the row's fault; False if its line is gone."""
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
@@ -60,9 +60,16 @@ def run_one(row, work: Path, timeout: int):
         elif len(same) == 1:
             index = same[0]
         else:
-            return row, "line gone", ""
+            return False
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
+    return True
+
+
+def run_one(row, work: Path, timeout: int):
+    copy = work / f"m{row['id']}"
+    if not make_copy(row, copy):
+        return row, "line gone", ""
 
     try:
         done = subprocess.run(command_for(row["test"], copy / "build" / "sim"), cwd=copy,

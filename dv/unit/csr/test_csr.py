@@ -755,3 +755,40 @@ async def test_status_inputs(dut):
         await harness.read(harness.rng.choice((offset("GENERATION"), offset("SCRUB_STATUS"))))
     await harness.quiet()
     harness.finish()
+
+
+# Interrupt across a reset
+
+
+@cocotb.test()
+async def test_irq_low_in_reset(dut):
+    """The first reset edge clears ERR_STATUS and IRQ_ENABLE, and o_irq follows
+    them one cycle later, so it is low from the second reset edge on."""
+    harness = await setup(dut, 13)
+    await harness.write(offset("IRQ_ENABLE"), 1 << CAUSE_MALFORMED)
+    harness.next_errors = [(0, CAUSE_MALFORMED, 0x300)]
+    await harness.cycles(6)
+    assert int(dut.irq.value), "the interrupt did not rise before reset"
+
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    levels = []
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        levels.append(int(dut.irq.value))
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        levels.append(int(dut.irq.value))
+    assert not any(levels[1:]), f"o_irq after each reset edge and then after reset: {levels}"
+
+    # Still raised by a new enabled error
+    await harness.write(offset("IRQ_ENABLE"), 1 << CAUSE_MALFORMED)
+    harness.next_errors = [(2, CAUSE_MALFORMED, 0x340)]
+    await harness.cycles(6)
+    assert int(dut.irq.value)
+    await harness.quiet()
+    harness.finish()
