@@ -19,13 +19,17 @@ run.py of a few lines that describes the unit and hands it to main():
     if __name__ == "__main__":
         sys.exit(main(UNIT))
 
-Sources are paths from the repository root, in compile order, and a pattern
-with * stands for its files in name order. Test modules are imported from the
-unit folder. The other fields (extra Verilator arguments, parameters,
-timescale, seeds) have defaults that suit most units. To join the suite, the
-unit's name goes into UNITS in the Makefile, which runs
-`python3 dv/unit/<name>/run.py --build <build>/unit/<name>`, and its planted
-faults name tests as unit:<name>:<test>.
+The name is the folder's name. Sources are paths from the repository root, in
+compile order, and a pattern with * stands for its files in name order. Test
+modules are imported from the unit folder. The other fields (extra Verilator
+arguments, parameters, timescale, seeds) have defaults that suit most units; a
+file named in build_args takes an absolute path (ROOT / ...). Every run.py
+takes --build, --test (one test or a comma-separated list) and --seed.
+
+To join the suite, the unit's name goes into UNITS in the Makefile, which runs
+`python3 dv/unit/<name>/run.py --build <build>/unit/<name>`. Planted faults of
+the unit name their tests as unit:<name>:<test>, and the unit goes into
+MUTANT_UNITS once its own tests pass.
 
 A run prints "<name>: N passed, N failed" from the results file and fails when
 a test failed, no test ran or the simulator left no results file.
