@@ -57,25 +57,31 @@ unit-%:
 # Protocol models, outside CI: each unfixed rule must give its counterexample
 MODEL_DIR    ?= $(BUILD)/model
 RUMUR        ?= rumur
-RUMUR_FLAGS  := --deadlock-detection stuttering
+MODEL_THREADS ?= 3
+RUMUR_FLAGS  := --deadlock-detection stuttering --threads $(MODEL_THREADS)
 MODEL_CC     ?= gcc
-MODEL_CFLAGS := -O2 -mcx16 -pthread
+MODEL_CFLAGS := -mcx16 -pthread
+# The scope model checks in seconds, and gcc needs a minute for its verifier at -O2
+model_opt     = $(if $(filter $(SCOPE_M),$(1)),-O0,-O2)
 SCOPE_M      := dv/model/rl_scope_protocol.m
 PIPE_M       := dv/model/rl_l2_pipe.m
 
+# Each step's wall-clock, user and system seconds go to times.txt
+model_time = /usr/bin/time -q -a -o $(MODEL_DIR)/times.txt -f '$(1)\t$(2)\t%e\t%U\t%S'
+
 define model_pass
 	sed -e '' $(2) $(3) > $(MODEL_DIR)/$(1).m
-	$(RUMUR) $(RUMUR_FLAGS) -o $(MODEL_DIR)/$(1).c $(MODEL_DIR)/$(1).m
-	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c
-	$(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
+	$(call model_time,$(1),generate) $(RUMUR) $(RUMUR_FLAGS) -o $(MODEL_DIR)/$(1).c $(MODEL_DIR)/$(1).m
+	$(call model_time,$(1),compile) $(MODEL_CC) $(call model_opt,$(3)) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c
+	$(call model_time,$(1),check) $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
 
 endef
 
 define model_fail
 	sed $(2) $(3) > $(MODEL_DIR)/$(1).m
-	$(RUMUR) $(RUMUR_FLAGS) -o $(MODEL_DIR)/$(1).c $(MODEL_DIR)/$(1).m
-	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c
-	! $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
+	$(call model_time,$(1),generate) $(RUMUR) $(RUMUR_FLAGS) -o $(MODEL_DIR)/$(1).c $(MODEL_DIR)/$(1).m
+	$(call model_time,$(1),compile) $(MODEL_CC) $(call model_opt,$(3)) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c
+	! $(call model_time,$(1),check) $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
 	grep -q $(4) $(MODEL_DIR)/$(1).log
 
 endef
@@ -89,6 +95,7 @@ CX_PIPE  := -e 'not the latest'
 
 model:
 	mkdir -p $(MODEL_DIR)
+	rm -f $(MODEL_DIR)/times.txt
 	$(call model_pass,scope,,$(SCOPE_M))
 	$(call model_fail,scope_wg_release,$(call test_sel,4) $(no_cover) $(call no_fix,FIX_WG_RELEASE),$(SCOPE_M),$(CX_SCOPE))
 	$(call model_fail,scope_sys_order,$(call test_sel,6) $(no_cover) $(call no_fix,FIX_SYS_ORDER),$(SCOPE_M),$(CX_SCOPE))

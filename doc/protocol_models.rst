@@ -111,6 +111,16 @@ memory. A replay queue overflow, a line in two ways and a line both cached and
 in the write-back buffer are errors. Rumur's deadlock check runs on every
 program, and liveness runs on the five programs where it finishes in time.
 
+Words that hold no value are left undefined, so that states which differ only
+in them count as one state. These are the words of a way that are not valid
+(after an allocation, and after a store or atomic writes its sector image
+back), the words of a load's image that the load did not request, and the
+operand words that an atomic does not use. The replay queue is also kept in
+arrival order, so the slot an entry happens to sit in makes no new state. No
+check reads these words, and Rumur stops with an error when a rule reads an
+undefined value, so a pipeline that used a stale word still fails. The run
+over every program shrinks from 8,907,233 to 2,806,160 states.
+
 .. list-table:: L2 pipeline programs
    :header-rows: 1
 
@@ -219,14 +229,26 @@ L2 pipeline:
 Results
 -------
 
-The runs below were made with Rumur v2025.02.02 on eight cores shared with
-other jobs, so the times are upper bounds. Every run compiles Rumur's C with
-``-O2 -mcx16 -pthread``. The deadlock check is Rumur's ``stuttering`` mode, and
-a finished program returns the model to reset so that its last state is not
-taken for a deadlock. A counterexample run stops at its first error, and the
-number of states it explores first varies between runs because the checker is
-multithreaded. The whole of ``make model`` took about 17 minutes, most of it
-compiling the scope model's generated C.
+A run has three steps: Rumur writes the checker in C, gcc compiles it, and the
+checker explores the states. The runs below were made with Rumur v2025.02.02
+and three checker threads (``MODEL_THREADS``) on eight cores shared with other
+jobs, so the times are upper bounds. The table gives wall-clock seconds, and
+``make model`` writes the wall-clock and CPU seconds of every step to
+``times.txt`` in its model folder. The scope
+model's checker is compiled with ``-O0``, because it finishes in seconds while
+gcc needs about a minute for it at ``-O2``. The pipeline model's checker is
+compiled with ``-O2``, and both with ``-mcx16 -pthread``. The deadlock check
+is Rumur's ``stuttering`` mode, and a finished program returns the model to
+reset so that its last state is not taken for a deadlock. A counterexample run
+stops at its first error, and the number of states it explores first varies
+between runs because the checker is multithreaded.
+
+The whole of ``make model`` took 9 minutes 9 seconds, and no run took more
+than five minutes. Generating and compiling the C takes 18 to 52 seconds a
+run, which is most of the time for every run but ``pipe``. Before the pipeline
+model left its idle words undefined (see L2 pipeline model), ``pipe`` explored
+8,907,233 states, and its check alone took 724 seconds on the same machine
+under a heavier load.
 
 Every cover point of both models is reached in the runs over every program
 (for example a fill held behind an older MSHR of its line, a stale fill
@@ -241,77 +263,92 @@ and a full replay queue). The runs of one program switch the cover points off
    * - Run
      - Configuration
      - States
-     - Time
+     - Check (s)
+     - Whole run (s)
      - Result
    * - ``scope``
      - Every program, corrected protocol
      - 42,423
-     - 2 s
+     - 10.5
+     - 33.0
      - Pass
    * - ``scope_wg_release``
      - Program 4, workgroup releases complete at once
-     - 2,000
-     - below 1 s
+     - 2,146
+     - 0.2
+     - 20.4
      - Counterexample
    * - ``scope_sys_order``
      - Program 6, L1 cleared before the advance
-     - 460
-     - below 1 s
+     - 267
+     - below 0.1
+     - 18.5
      - Counterexample
    * - ``scope_gen_reuse``
      - Program 7, late fills do not reset the sweep
-     - 14,000
-     - below 1 s
+     - 15,302
+     - 1.2
+     - 26.7
      - Counterexample
    * - ``scope_load_record``
      - Program 5, a merge overwrites the load record
-     - 2,600
-     - below 1 s
+     - 3,676
+     - 0.4
+     - 32.0
      - Counterexample
    * - ``scope_acq_loads``
      - Program 2, acquire fences do not wait for older loads
-     - 1,900
-     - below 1 s
+     - 5,214
+     - 0.6
+     - 27.9
      - Counterexample
    * - ``pipe``
      - Every program, corrected pipeline, no liveness
-     - 8,907,233
-     - 217 s
+     - 2,806,160
+     - 96.3
+     - 148.1
      - Pass
    * - ``pipe_progress_1``
      - Program 1 with liveness
-     - 7,820
-     - 3 s
+     - 3,967
+     - 1.1
+     - 33.7
      - Pass
    * - ``pipe_progress_3``
      - Program 3 with liveness
      - 723
-     - below 1 s
+     - 0.1
+     - 29.5
      - Pass
    * - ``pipe_progress_4``
      - Program 4 with liveness
-     - 698
-     - below 1 s
+     - 535
+     - 0.1
+     - 30.5
      - Pass
    * - ``pipe_progress_5``
      - Program 5 with liveness
-     - 264
-     - below 1 s
+     - 245
+     - below 0.1
+     - 28.8
      - Pass
    * - ``pipe_progress_7``
      - Program 7 with liveness
-     - 73,146
-     - 14 s
+     - 56,379
+     - 19.0
+     - 53.8
      - Pass
    * - ``pipe_words_fwd``
      - Program 4, forwarding on a sector match
-     - 62
-     - below 1 s
+     - 234
+     - below 0.1
+     - 34.4
      - Counterexample
    * - ``pipe_sizes_fwd``
      - Program 5, forwarding on a sector match
-     - 95
-     - below 1 s
+     - 167
+     - below 0.1
+     - 31.3
      - Counterexample
 
 Counterexamples
@@ -384,5 +421,7 @@ host window, generations, scrubber and write-through, AXI errors and reset,
 sector merging in the MSHRs, the data-column slot check at P0 and response
 beat counts (one beat per request). The crossbar is reduced to two sources
 that present their requests in order. Liveness is not run on programs 2, 6
-and 8, because Rumur's liveness pass does not finish within five minutes on
-them. Their deadlock check does run.
+and 8, because Rumur's liveness pass did not finish within five minutes on
+them, and it was not tried again on the smaller state space. Their deadlock
+check does run. The undefined idle words leave out no value that a check
+reads, because reading one stops the run with an error.

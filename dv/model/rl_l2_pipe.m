@@ -560,6 +560,42 @@ begin
   endif;
 end;
 
+-- Words that are not valid hold no value, so that states differing only in
+-- stale data are one state
+procedure DropStale(w: Way);
+begin
+  for k: Word do
+    if !tags[w].wv[k] then
+      undefine arr[w][k];
+    endif;
+  endfor;
+end;
+
+-- Replay entries sorted by arrival, so that the slot an entry happens to
+-- occupy does not make a new state
+procedure SortReplay();
+var
+  t: Slot;
+begin
+  for pass: RqIdx do
+    for q: RqIdx do
+      if q < NRQ - 1 then
+        if !rq[q].valid & rq[q + 1].valid then
+          t := rq[q];
+          rq[q] := rq[q + 1];
+          rq[q + 1] := t;
+        elsif rq[q].valid & rq[q + 1].valid then
+          if rq[q + 1].r.age < rq[q].r.age then
+            t := rq[q];
+            rq[q] := rq[q + 1];
+            rq[q + 1] := t;
+          endif;
+        endif;
+      endif;
+    endfor;
+  endfor;
+end;
+
 -- Replay queue
 
 function InFlight(): 0..5;
@@ -746,6 +782,7 @@ begin
     endfor;
   case K_ST:
     arr[r.way] := r.img;
+    DropStale(r.way);
     for k: Word do
       if i.mask[k] then
         ref[r.line][k] := i.val[k];
@@ -761,6 +798,7 @@ begin
     n := AtomicNew(i, ref[r.line]);
     ref[r.line] := n;
     arr[r.way] := r.img;
+    DropStale(r.way);
     pay := pay - 1;
   endswitch;
   CheckLine(r.line);
@@ -797,6 +835,14 @@ begin
     r := cur[3].r;
     if r.kind = K_LD | r.kind = K_ST then
       r.img := arr[r.way];
+      if r.kind = K_LD then
+        i := Prog(r.src, r.pc);
+        for k: Word do
+          if !i.mask[k] then
+            undefine r.img[k];
+          endif;
+        endfor;
+      endif;
     elsif r.kind = K_AT & r.act = ACT_HIT then
       if cur[4].valid & AtomicPair(cur[4].r, r) then
         r.fwd := FWD_NEXT;
@@ -843,6 +889,11 @@ begin
       endif;
       n := AtomicNew(i, o);
       r.opnd := o;
+      for k: Word do
+        if !i.mask[k] then
+          undefine r.opnd[k];
+        endif;
+      endfor;
       r.reg := RegOut(i, n);
       for k: Word do
         if i.mask[k] then
@@ -878,6 +929,7 @@ begin
       tags[r.way].wv := i.mask;
       tags[r.way].dirty := true;
       Touch(r.way);
+      DropStale(r.way);
     case ACT_ALLOC_MISS:
       tags[r.way].valid := true;
       tags[r.way].line := r.line;
@@ -885,6 +937,7 @@ begin
       tags[r.way].wv[1] := false;
       tags[r.way].dirty := false;
       Touch(r.way);
+      DropStale(r.way);
       ToReplay(r);
       leave3 := true;
     case ACT_FILL:
@@ -1023,6 +1076,7 @@ begin
   endif;
   pipe[2] := pipe[1];
   pipe[1] := nw;
+  SortReplay();
 end;
 
 function PipeEmpty(): boolean;
