@@ -676,3 +676,68 @@ fail.
 
 Run them from the repository root with
 ``python3 -m pytest -q dv/cocotb/test_model_unit.py``.
+
+Unit testbenches
+----------------
+
+Every unit has its own cocotb testbench on Verilator, in a folder of
+``dv/unit`` with its wrapper, its test modules and a short ``run.py`` that
+names the sources, the top module and the test modules. They all go through
+one runner, ``dv/unit/runner.py``. It builds with ``--assert``, ``--x-assign
+unique`` and ``--x-initial unique``, runs with ``+verilator+rand+reset+2`` and
+counts the test cases of the cocotb results file. It prints ``<unit>: N
+passed, N failed`` and fails when a test failed, when no test ran or when the
+simulator left no results. ``make test-units`` runs every unit, and one unit
+runs with
+
+.. code-block:: sh
+
+   python3 dv/unit/<unit>/run.py --build <folder> [--test <name>] [--seed <n>]
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Top
+     - Tests
+   * - ``common``
+     - ``rl_arb_rr_age`` (four inputs, age limit 16)
+     - 3
+   * - ``xbar``
+     - ``rl_xbar``
+     - 5
+   * - ``l1``
+     - ``tb_l1`` (``test_l1`` and ``test_scope``)
+     - 19
+   * - ``l2``
+     - ``tb_l2_bank``
+     - 21
+   * - ``l2_mshr``
+     - ``tb_l2_mshr``
+     - 8
+   * - ``atom``
+     - ``rl_l2_atom``
+     - 8
+   * - ``csr``
+     - ``tb_csr``
+     - 13
+
+Planted faults
+--------------
+
+The planted faults of ``dv/mutants`` check that the unit tests catch real
+bugs. Each row of its table is one RTL line drawn at random (seed ``rillet``)
+with a one-token fault, such as ``==`` turned into ``!=`` or a reset value of
+zero turned into ones, and the test that must catch it. The table was written
+before any run, and half of the rows are on control lines. ``make mutants``
+plants each row in a copy of the repository and runs its test there. A row is
+killed only when the test fails on a check or on the testbench's cycle
+watchdog. A build error or a wall-clock time-out is no kill.
+
+The table has 38 rows: 30 from the first draw over the common blocks, the
+crossbar, the L1 tile and the L2 bank and MSHR files, and eight more over the
+scope engine (three), the atomic ALU (three) and the register block (two).
+Of these, 34 are killed, two are waived (19 and 20) and two are proved
+equivalent to the design (33 and 35, by ``dv/mutants/prove.py`` with eqy or
+the Yosys equivalence passes). The table allows at most two waivers. The
+reasons and the proofs are in the folder's README.
