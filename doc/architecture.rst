@@ -7,7 +7,10 @@ also holds the CU's scope engine (``rl_scope``). The four tiles reach four L2 ba
 (``rl_l2_bank``) through one crossbar (``rl_xbar``). A bank contains its tag
 pipeline (``rl_l2_pipe``), its miss handling (``rl_l2_mshr``) and its atomic
 ALU (``rl_l2_atom``). Banks 0 and 1 share DRAM port 0 through one
-``rl_mem_mux``, and banks 2 and 3 share DRAM port 1.
+``rl_mem_mux``, and banks 2 and 3 share DRAM port 1. The system-scope unit
+(``rl_sys``) shares the host port among the four banks, keeps the window
+generation that system-scope acquires advance, and starts the banks' scrubber
+sweeps.
 
 ::
 
@@ -18,13 +21,14 @@ ALU (``rl_l2_atom``). Banks 0 and 1 share DRAM port 0 through one
    [rl_xbar: 16 request VOQs | 16 response queues]
          |
    [rl_l2_bank] x4 = rl_l2_pipe + rl_l2_mshr + rl_l2_atom
-         |
-   [rl_mem_mux] x2 --- AXI DRAM port 0, 1
+         |                               |
+   [rl_mem_mux] x2 --- AXI DRAM 0, 1   [rl_sys] --- AXI host port
 
 The ports and the memory model are specified in the interface specification.
 Each unit has a design note of its own: the L1 tile, the crossbar, the L2
-pipeline and the L2 miss handling. This page covers what ties them together
-and the rules that the units still to be built must follow.
+pipeline, the L2 miss handling and the system-scope unit. This page covers
+what ties them together and the rules that the units still to be built must
+follow.
 
 Transfers between units
 -----------------------

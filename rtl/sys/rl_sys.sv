@@ -71,9 +71,11 @@ module rl_sys
     output logic                               o_host_b_ready
 );
 
-  // Cycles of hold before a low busy is trusted: our hold register, a bank
-  // input register, P2 to P3, the bank's busy register and our busy register,
-  // plus one spare
+  // Cycles of hold before a low busy is trusted. The last window pass a bank
+  // decides without the hold shows in our busy register four cycles after the
+  // hold rose (our hold register, the bank's input register, P3, the bank's
+  // busy register). The two spare cycles also cover a bank that checks the
+  // hold at P1.
   localparam int unsigned HOLD_SETTLE = 6;
   localparam int unsigned HOLD_CNT_W = $clog2(HOLD_SETTLE + 1);
 

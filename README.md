@@ -16,7 +16,7 @@ register block reports errors and counts traffic.
       |                 ^
  [rl_l2_bank] x4      128 KiB, 16-way, P0..P5 pipeline, 32 MSHRs,
       |               48-entry replay queue, write-back buffer, atomic ALU
- [rl_mem_mux] x2                        [rl_csr] -- APB, o_irq
+ [rl_mem_mux] x2   [rl_sys] -- AXI4 host port   [rl_csr] -- APB, o_irq
       |
  AXI4 DRAM port 0 (banks 0, 1)   AXI4 DRAM port 1 (banks 2, 3)
 ```
