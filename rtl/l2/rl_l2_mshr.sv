@@ -44,6 +44,14 @@ module rl_l2_mshr
     input  logic                        i_r_valid,
     input  axi_r_t                      i_r,
     output logic                        o_r_ready,
+    output logic                        o_host_ar_valid,
+    output axi_ax_t                     o_host_ar,
+    input  logic                        i_host_ar_ready,
+    input  logic                        i_host_r_valid,
+    input  axi_r_t                      i_host_r,
+    output logic                        o_host_r_ready,
+    output logic        [    N_GEN-1:0] o_gen_held,
+    output logic                        o_window_busy,
     output logic                        o_aw_valid,
     output axi_ax_t                     o_aw,
     input  logic                        i_aw_ready,
@@ -521,6 +529,13 @@ module rl_l2_mshr
       .o_err_valid    (wb_err_valid),
       .o_err_laddr    (wb_err_laddr)
   );
+
+  // Host port, not yet used
+  assign o_host_ar_valid = 1'b0;
+  assign o_host_ar       = '0;
+  assign o_host_r_ready  = live_r;
+  assign o_gen_held      = '0;
+  assign o_window_busy   = 1'b0;
 
   // Error events, read errors first. While one of a cause waits, later
   // events of the same cause are dropped, because status keeps only the first

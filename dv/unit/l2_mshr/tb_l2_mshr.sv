@@ -55,6 +55,23 @@ module tb_l2_mshr
     output logic [N_DRAM-1:0][           2:0] err_cause,
     output logic [N_DRAM-1:0][   PADDR_W-1:0] err_addr,
 
+    // Host port, per bank
+    output logic [N_DRAM-1:0]                 host_arvalid,
+    input  logic [N_DRAM-1:0]                 host_arready,
+    output logic [N_DRAM-1:0][ HOST_ID_W-1:0] host_arid,
+    output logic [N_DRAM-1:0][AXI_ADDR_W-1:0] host_araddr,
+    output logic [N_DRAM-1:0][           7:0] host_arlen,
+    output logic [N_DRAM-1:0][           2:0] host_arsize,
+    output logic [N_DRAM-1:0][           1:0] host_arburst,
+    input  logic [N_DRAM-1:0]                 host_rvalid,
+    output logic [N_DRAM-1:0]                 host_rready,
+    input  logic [N_DRAM-1:0][ HOST_ID_W-1:0] host_rid,
+    input  logic [N_DRAM-1:0][AXI_DATA_W-1:0] host_rdata,
+    input  logic [N_DRAM-1:0][           1:0] host_rresp,
+    input  logic [N_DRAM-1:0]                 host_rlast,
+    output logic [N_DRAM-1:0][     N_GEN-1:0] gen_held,
+    output logic [N_DRAM-1:0]                 window_busy,
+
     // DRAM port
     output logic                  m_axi_arvalid,
     input  logic                  m_axi_arready,
@@ -127,6 +144,8 @@ module tb_l2_mshr
     err_evt_t    err;
     logic        alloc_valid;
     logic        merge_valid;
+    axi_ax_t     host_ar;
+    axi_r_t      host_r;
 
     // P2 stand-in: merge, allocate or retry against this cycle's lookup
     always_comb begin
@@ -175,6 +194,15 @@ module tb_l2_mshr
     assign fill_gen[bank]     = fill.gen;
     assign fill_data[bank]    = fill.data;
     assign err_cause[bank]    = err.cause;
+    assign host_arid[bank]    = host_ar.id;
+    assign host_araddr[bank]  = host_ar.addr;
+    assign host_arlen[bank]   = host_ar.len;
+    assign host_arsize[bank]  = host_ar.size;
+    assign host_arburst[bank] = host_ar.burst;
+    assign host_r.id          = host_rid[bank];
+    assign host_r.data        = host_rdata[bank];
+    assign host_r.resp        = host_rresp[bank];
+    assign host_r.last        = host_rlast[bank];
     assign err_addr[bank]     = err.addr;
 
     rl_l2_mshr #(
@@ -214,6 +242,14 @@ module tb_l2_mshr
         .i_r_valid             (r_valid[bank]),
         .i_r                   (port_r),
         .o_r_ready             (r_ready[bank]),
+        .o_host_ar_valid       (host_arvalid[bank]),
+        .o_host_ar             (host_ar),
+        .i_host_ar_ready       (host_arready[bank]),
+        .i_host_r_valid        (host_rvalid[bank]),
+        .i_host_r              (host_r),
+        .o_host_r_ready        (host_rready[bank]),
+        .o_gen_held            (gen_held[bank]),
+        .o_window_busy         (window_busy[bank]),
         .o_aw_valid            (aw_valid[bank]),
         .o_aw                  (aw[bank]),
         .i_aw_ready            (aw_ready[bank]),
