@@ -4,34 +4,70 @@ module rl_l2_bank
 #(
     parameter int unsigned BANK = 0
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    output logic                o_init_done,
-    input  logic                i_req_valid,
-    input  xreq_t               i_req,
-    output logic                o_req_ready,
-    output logic     [N_CU-1:0] o_rsp_room,
-    output logic                o_rsp_valid,
-    output xrsp_t               o_rsp,
-    input  logic     [N_CU-1:0] i_rsp_credit,
-    output logic                o_atomic_done,
-    output logic                o_ar_valid,
-    output axi_ax_t             o_ar,
-    input  logic                i_ar_ready,
-    input  logic                i_r_valid,
-    input  axi_r_t              i_r,
-    output logic                o_r_ready,
-    output logic                o_aw_valid,
-    output axi_ax_t             o_aw,
-    input  logic                i_aw_ready,
-    output logic                o_w_valid,
-    output axi_w_t              o_w,
-    input  logic                i_w_ready,
-    input  logic                i_b_valid,
-    input  axi_b_t              i_b,
-    output logic                o_b_ready,
-    output logic                o_err_valid,
-    output err_evt_t            o_err
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    output logic                    o_init_done,
+    input  logic                    i_req_valid,
+    input  xreq_t                   i_req,
+    output logic                    o_req_ready,
+    output logic     [    N_CU-1:0] o_rsp_room,
+    output logic                    o_rsp_valid,
+    output xrsp_t                   o_rsp,
+    input  logic     [    N_CU-1:0] i_rsp_credit,
+    output logic                    o_atomic_done,
+    output logic                    o_ar_valid,
+    output axi_ax_t                 o_ar,
+    input  logic                    i_ar_ready,
+    input  logic                    i_r_valid,
+    input  axi_r_t                  i_r,
+    output logic                    o_r_ready,
+    output logic                    o_aw_valid,
+    output axi_ax_t                 o_aw,
+    input  logic                    i_aw_ready,
+    output logic                    o_w_valid,
+    output axi_w_t                  o_w,
+    input  logic                    i_w_ready,
+    input  logic                    i_b_valid,
+    input  axi_b_t                  i_b,
+    output logic                    o_b_ready,
+    output logic                    o_err_valid,
+    output err_evt_t                o_err,
+    // Window and generation
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic     [ LADDR_W-1:0] i_window_base,
+    input  logic     [ LADDR_W-1:0] i_window_limit,
+    input  logic                    i_window_enable,
+    input  logic                    i_window_hold,
+    output logic                    o_window_busy,
+    input  logic     [L2_GEN_W-1:0] i_gen,
+    input  logic                    i_sweep_start,
+    input  logic                    i_scrub_urgent,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    o_sweep_active,
+    output logic                    o_sweep_done,
+    output logic     [   N_GEN-1:0] o_gen_held,
+    // Host port
+    output logic                    o_host_ar_valid,
+    output axi_ax_t                 o_host_ar,
+    input  logic                    i_host_ar_ready,
+    input  logic                    i_host_r_valid,
+    input  axi_r_t                  i_host_r,
+    output logic                    o_host_r_ready,
+    output logic                    o_host_aw_valid,
+    output axi_ax_t                 o_host_aw,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                    i_host_aw_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    o_host_w_valid,
+    output axi_w_t                  o_host_w,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                    i_host_w_ready,
+    input  logic                    i_host_b_valid,
+    input  axi_b_t                  i_host_b,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    o_host_b_ready,
+    output logic                    o_wt_err_valid,
+    output err_evt_t                o_wt_err
 );
 
   logic        [  LADDR_W-1:0] lookup_laddr;
@@ -60,6 +96,7 @@ module rl_l2_bank
   logic        [L2_MSHR_W-1:0] fill_done_idx;
   logic                        wb_release_valid;
   logic        [  L2_WB_W-1:0] wb_release_idx;
+  logic                        mshr_window_busy;
 
   rl_l2_pipe #(
       .BANK(BANK)
@@ -150,8 +187,28 @@ module rl_l2_bank
       .i_b                   (i_b),
       .o_b_ready             (o_b_ready),
       .o_err_valid           (o_err_valid),
-      .o_err                 (o_err)
+      .o_err                 (o_err),
+      .o_host_ar_valid       (o_host_ar_valid),
+      .o_host_ar             (o_host_ar),
+      .i_host_ar_ready       (i_host_ar_ready),
+      .i_host_r_valid        (i_host_r_valid),
+      .i_host_r              (i_host_r),
+      .o_host_r_ready        (o_host_r_ready),
+      .o_gen_held            (o_gen_held),
+      .o_window_busy         (mshr_window_busy)
   );
+
+  // Write-through, scrubber and window traffic are not built yet
+  assign o_window_busy   = mshr_window_busy;
+  assign o_sweep_active  = 1'b0;
+  assign o_sweep_done    = 1'b0;
+  assign o_host_aw_valid = 1'b0;
+  assign o_host_aw       = '0;
+  assign o_host_w_valid  = 1'b0;
+  assign o_host_w        = '0;
+  assign o_host_b_ready  = 1'b1;
+  assign o_wt_err_valid  = 1'b0;
+  assign o_wt_err        = '0;
 
 `ifndef SYNTHESIS
   a_fill_done_after_accept :

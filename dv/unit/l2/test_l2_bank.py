@@ -238,6 +238,18 @@ class Bench:
         init = bytes(random.getrandbits(8) for _ in range(RAM_SIZE))
         self.ram.write(0, init)
         self.mem = bytearray(init)
+
+        # Host memory behind each bank's host port; a line only ever goes to its own bank
+        self.hosts = []
+        host_init = bytes(random.getrandbits(8) for _ in range(RAM_SIZE))
+        for bank in range(N_BANKS):
+            host = AxiRam(AxiBus.from_prefix(dut, f"host{bank}"), dut.clk, dut.rst_n,
+                          reset_active_level=False, size=RAM_SIZE)
+            for interface in (host.read_if, host.write_if):
+                interface.log.setLevel(logging.WARNING)
+            host.write(0, host_init)
+            self.hosts.append(host)
+        self.host_mem = bytearray(host_init)
         self.ports = [Port(self, index) for index in range(N_BANKS)]
         self.next_id = 0
         self.credit_delay = (1, 4)
@@ -265,6 +277,13 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
         dut.mem_latency.value = 0
+        dut.win_base.value = 0
+        dut.win_limit.value = 0
+        dut.win_enable.value = 0
+        dut.win_hold.value = 0
+        dut.gen.value = 0
+        dut.sweep_start.value = 0
+        dut.scrub_urgent.value = 0
         for port in self.ports:
             port.signal("req_valid").value = 0
             port.signal("req_bits").value = 0
