@@ -1,5 +1,6 @@
 rtl/rl_pkg.sv
 rtl/common/rl_fifo.sv
+rtl/common/rl_axi_check.sv
 rtl/common/rl_arb_rr_age.sv
 rtl/common/rl_ram_sp.sv
 rtl/common/rl_ram_1r1w.sv

@@ -1,10 +1,11 @@
 // L2 bank miss handling: 32 MSHRs, their fill storage and the write-back
 // buffer. Each MSHR queues one INCR burst for its span of missing sectors,
 // and a merge either widens that burst or queues a second one on the same ID.
-// R beats land in fill storage by MSHR and sector, and a finished line is read
-// out in two halves and offered to the pipeline as one fill. An allocation
-// with no sectors only reserves a write-back entry, for a store that takes a
-// dirty victim without fetching.
+// Window lines fetch from the host port and all others from DRAM. R beats
+// land in fill storage by MSHR and sector, and a finished line is read out in
+// two halves and offered to the pipeline as one fill. An allocation with no
+// sectors only reserves a write-back entry, for a store that takes a dirty
+// victim without fetching.
 module rl_l2_mshr
   import rl_pkg::*;
 #(
@@ -72,6 +73,8 @@ module rl_l2_mshr
   localparam int unsigned FILL_ROW_W = $clog2(FILL_ROWS);
   localparam int unsigned BURSTS_W = 2;
   localparam logic [BURSTS_W-1:0] MAX_BURSTS = 2'd2;
+  localparam int unsigned HOST_R_DEPTH = 2;
+  localparam int unsigned HOST_R_CNT_W = $clog2(HOST_R_DEPTH + 1);
 
   typedef logic [SECTOR_IDX_W-1:0] sector_idx_t;
 
@@ -138,65 +141,95 @@ module rl_l2_mshr
     return last;
   endfunction
 
-  logic                         live_r;
+  logic                           live_r;
 
-  mshr_line_t                   line_r        [L2_MSHRS];
-  mshr_state_t                  state_r       [L2_MSHRS];
-  mshr_state_t                  state_nxt     [L2_MSHRS];
-  logic        [  L2_MSHRS-1:0] valid;
-  logic        [  L2_MSHRS-1:0] lookup_match;
-  logic        [  L2_MSHRS-1:0] set_match;
-  logic                         mshr_alloc;
-  logic        [  L2_MSHRS-1:0] alloc_hit;
+  mshr_line_t                     line_r          [L2_MSHRS];
+  mshr_state_t                    state_r         [L2_MSHRS];
+  mshr_state_t                    state_nxt       [L2_MSHRS];
+  logic        [    L2_MSHRS-1:0] valid;
+  logic        [    L2_MSHRS-1:0] lookup_match;
+  logic        [    L2_MSHRS-1:0] set_match;
+  logic                           mshr_alloc;
+  logic        [    L2_MSHRS-1:0] alloc_hit;
 
-  logic        [  L2_MSHRS-1:0] ar_req;
-  logic        [  L2_MSHRS-1:0] ar_grant;
-  logic        [ L2_MSHR_W-1:0] ar_idx;
-  logic                         ar_any;
-  logic                         ar_load;
-  logic        [  N_SECTOR-1:0] ar_span;
-  sector_idx_t                  ar_first;
-  sector_idx_t                  ar_last;
-  logic                         ar_valid_r;
-  axi_ax_t                      ar_r;
+  logic        [    L2_MSHRS-1:0] window_entry;
 
-  logic                         r_fire;
-  logic        [ L2_MSHR_W-1:0] r_idx;
-  sector_idx_t                  r_sector;
-  logic                         r_err;
-  logic        [FILL_ROW_W-1:0] ram_waddr;
-  logic        [    HALF_W-1:0] ram_wdata;
-  logic        [    HALF_W-1:0] ram_wmask;
-  logic                         ram_re;
-  logic        [FILL_ROW_W-1:0] ram_raddr;
-  logic        [    HALF_W-1:0] ram_rdata;
+  logic        [    L2_MSHRS-1:0] ar_req;
+  logic        [    L2_MSHRS-1:0] ar_grant;
+  logic        [   L2_MSHR_W-1:0] ar_idx;
+  logic                           ar_any;
+  logic                           ar_load;
+  logic        [    N_SECTOR-1:0] ar_span;
+  sector_idx_t                    ar_first;
+  sector_idx_t                    ar_last;
+  logic                           ar_valid_r;
+  axi_ax_t                        ar_r;
 
-  logic        [  L2_MSHRS-1:0] fill_req;
-  logic        [  L2_MSHRS-1:0] fill_grant;
-  logic        [ L2_MSHR_W-1:0] fill_idx;
-  logic                         fill_any;
-  logic                         fill_start;
-  logic                         fill_cancel;
-  logic                         fill_go;
-  logic                         f1_valid_r;
-  logic        [ L2_MSHR_W-1:0] f1_idx_r;
-  logic                         f2_valid_r;
-  logic        [ L2_MSHR_W-1:0] f2_idx_r;
-  logic        [    HALF_W-1:0] half_r;
-  logic                         out_load;
-  logic                         out_abort;
-  logic                         out_valid_r;
-  l2_fill_t                     out_r;
-  logic                         fill_accept;
+  logic        [    L2_MSHRS-1:0] host_ar_req;
+  logic        [    L2_MSHRS-1:0] host_ar_grant;
+  logic        [   L2_MSHR_W-1:0] host_ar_idx;
+  logic                           host_ar_any;
+  logic                           host_ar_load;
+  logic        [    N_SECTOR-1:0] host_ar_span;
+  sector_idx_t                    host_ar_first;
+  sector_idx_t                    host_ar_last;
+  logic                           host_ar_valid_r;
+  axi_ax_t                        host_ar_r;
 
-  logic                         wb_err_valid;
-  logic        [   LADDR_W-1:0] wb_err_laddr;
-  logic                         rd_err_pend_r;
-  logic        [   PADDR_W-1:0] rd_err_addr_r;
-  logic                         wb_err_pend_r;
-  logic        [   PADDR_W-1:0] wb_err_addr_r;
-  logic                         rd_err_sent;
-  logic                         wb_err_sent;
+  logic                           host_r_push;
+  logic                           host_r_pop;
+  axi_r_t                         host_r_head;
+  logic                           host_r_empty;
+  logic                           host_r_full;
+  // The queue count is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [HOST_R_CNT_W-1:0] host_r_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                           r_fire;
+  logic                           beat_valid;
+  axi_r_t                         beat;
+  logic        [   L2_MSHR_W-1:0] r_idx;
+  sector_idx_t                    r_sector;
+  logic                           r_err;
+  logic        [  FILL_ROW_W-1:0] ram_waddr;
+  logic        [      HALF_W-1:0] ram_wdata;
+  logic        [      HALF_W-1:0] ram_wmask;
+  logic                           ram_re;
+  logic        [  FILL_ROW_W-1:0] ram_raddr;
+  logic        [      HALF_W-1:0] ram_rdata;
+
+  logic        [    L2_MSHRS-1:0] fill_req;
+  logic        [    L2_MSHRS-1:0] fill_grant;
+  logic        [   L2_MSHR_W-1:0] fill_idx;
+  logic                           fill_any;
+  logic                           fill_start;
+  logic                           fill_cancel;
+  logic                           fill_go;
+  logic                           f1_valid_r;
+  logic        [   L2_MSHR_W-1:0] f1_idx_r;
+  logic                           f2_valid_r;
+  logic        [   L2_MSHR_W-1:0] f2_idx_r;
+  logic        [      HALF_W-1:0] half_r;
+  logic                           out_load;
+  logic                           out_abort;
+  logic                           out_valid_r;
+  l2_fill_t                       out_r;
+  logic                           fill_accept;
+
+  logic                           wb_err_valid;
+  logic        [     LADDR_W-1:0] wb_err_laddr;
+  logic                           rd_err_pend_r;
+  logic        [     PADDR_W-1:0] rd_err_addr_r;
+  logic                           host_err_pend_r;
+  logic        [     PADDR_W-1:0] host_err_addr_r;
+  logic                           wb_err_pend_r;
+  logic        [     PADDR_W-1:0] wb_err_addr_r;
+  logic                           rd_err_new;
+  logic                           host_err_new;
+  logic                           rd_err_sent;
+  logic                           host_err_sent;
+  logic                           wb_err_sent;
 
   // Ready outputs stay low through reset
   always_ff @(posedge i_clk) begin
@@ -243,10 +276,26 @@ module rl_l2_mshr
 
   assign o_mshr_free = live_r && !(&valid);
 
-  // Read address arbitration
+  // Window MSHRs and the generations they hold
+  always_comb begin
+    o_gen_held = '0;
+    for (int unsigned entry = 0; entry < L2_MSHRS; entry++) begin
+      window_entry[entry] = valid[entry] && line_r[entry].window;
+      if (window_entry[entry]) begin
+        o_gen_held |= N_GEN'(1) << line_r[entry].gen;
+      end
+    end
+  end
+
+  assign o_window_busy = |window_entry;
+
+  // Read address arbitration, one arbiter per port
   always_comb begin
     for (int unsigned entry = 0; entry < L2_MSHRS; entry++) begin
-      ar_req[entry] = state_r[entry].pend && (state_r[entry].bursts != MAX_BURSTS);
+      logic issue;
+      issue              = state_r[entry].pend && (state_r[entry].bursts != MAX_BURSTS);
+      ar_req[entry]      = issue && !line_r[entry].window;
+      host_ar_req[entry] = issue && line_r[entry].window;
     end
   end
 
@@ -291,14 +340,79 @@ module rl_l2_mshr
   assign o_ar_valid = ar_valid_r;
   assign o_ar       = ar_r;
 
-  // Read data into fill storage
+  rl_arb_rr_age #(
+      .N        (L2_MSHRS),
+      .AGE_LIMIT(L2_MSHRS)
+  ) u_host_ar_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (host_ar_req),
+      .i_advance  (host_ar_load),
+      .o_grant    (host_ar_grant),
+      .o_grant_idx(host_ar_idx),
+      .o_valid    (host_ar_any)
+  );
+
+  assign host_ar_load  = host_ar_any && (!host_ar_valid_r || i_host_ar_ready);
+  assign host_ar_span  = state_r[host_ar_idx].pend_span;
+  assign host_ar_first = first_of(host_ar_span);
+  assign host_ar_last  = last_of(host_ar_span);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_ar_valid_r <= 1'b0;
+    end else if (host_ar_load) begin
+      host_ar_valid_r <= 1'b1;
+    end else if (i_host_ar_ready) begin
+      host_ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (host_ar_load) begin
+      host_ar_r.id    <= {BANK_W'(BANK), host_ar_idx};
+      host_ar_r.addr  <= {line_r[host_ar_idx].laddr, host_ar_first, $clog2(SECTOR_BYTES)'(0)};
+      host_ar_r.len   <= 8'(host_ar_last - host_ar_first);
+      host_ar_r.size  <= AXI_SIZE_32B;
+      host_ar_r.burst <= AXI_BURST_INCR;
+    end
+  end
+
+  assign o_host_ar_valid = host_ar_valid_r;
+  assign o_host_ar       = host_ar_r;
+
+  // Host read data waits in a small queue, because fill storage has one
+  // write port and a DRAM beat takes it first. Host RREADY is low only when
+  // the queue is full.
+  assign o_host_r_ready  = live_r && !host_r_full;
+  assign host_r_push     = i_host_r_valid && o_host_r_ready;
+  assign host_r_pop      = !host_r_empty && !r_fire;
+
+  rl_fifo #(
+      .WIDTH($bits(axi_r_t)),
+      .DEPTH(HOST_R_DEPTH)
+  ) u_host_r_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (host_r_push),
+      .i_data (i_host_r),
+      .i_pop  (host_r_pop),
+      .o_data (host_r_head),
+      .o_empty(host_r_empty),
+      .o_full (host_r_full),
+      .o_count(host_r_count)
+  );
+
+  // Read data into fill storage, one beat a cycle
   assign o_r_ready  = live_r;
   assign r_fire     = i_r_valid && o_r_ready;
-  assign r_idx      = i_r.id[L2_MSHR_W-1:0];
+  assign beat_valid = r_fire || host_r_pop;
+  assign beat       = r_fire ? i_r : host_r_head;
+  assign r_idx      = beat.id[L2_MSHR_W-1:0];
   assign r_sector   = state_r[r_idx].beat_sector;
-  assign r_err      = (i_r.resp != AXI_RESP_OKAY);
+  assign r_err      = (beat.resp != AXI_RESP_OKAY);
   assign ram_waddr  = {r_idx, r_sector[SECTOR_IDX_W-1]};
-  assign ram_wdata  = {HALF_SECTORS{i_r.data}};
+  assign ram_wdata  = {HALF_SECTORS{beat.data}};
 
   always_comb begin
     for (int unsigned sector = 0; sector < HALF_SECTORS; sector++) begin
@@ -315,7 +429,7 @@ module rl_l2_mshr
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rdata),
-      .i_we   (r_fire),
+      .i_we   (beat_valid),
       .i_waddr(ram_waddr),
       .i_wdata(ram_wdata),
       .i_wmask(ram_wmask)
@@ -399,17 +513,23 @@ module rl_l2_mshr
 
   always_comb begin
     for (int unsigned entry = 0; entry < L2_MSHRS; entry++) begin
-      logic                merge_hit;
-      logic                ar_take;
-      logic                r_hit;
-      logic                r_close;
-      logic [BURSTS_W-1:0] still_open;
-      logic [N_SECTOR-1:0] new_sectors;
+      logic                       merge_hit;
+      logic                       dram_take;
+      logic                       ar_take;
+      sector_idx_t                take_first;
+      sector_idx_t                take_last;
+      logic                       r_hit;
+      logic                       r_close;
+      logic        [BURSTS_W-1:0] still_open;
+      logic        [N_SECTOR-1:0] new_sectors;
 
       alloc_hit[entry] = mshr_alloc && (o_mshr_free_idx == L2_MSHR_W'(entry));
       merge_hit        = i_merge_valid && (i_merge_idx == L2_MSHR_W'(entry));
-      ar_take          = ar_load && ar_grant[entry];
-      r_hit            = r_fire && (r_idx == L2_MSHR_W'(entry));
+      dram_take        = ar_load && ar_grant[entry];
+      ar_take          = dram_take || (host_ar_load && host_ar_grant[entry]);
+      take_first       = dram_take ? ar_first : host_ar_first;
+      take_last        = dram_take ? ar_last : host_ar_last;
+      r_hit            = beat_valid && (r_idx == L2_MSHR_W'(entry));
       new_sectors      = i_merge_sectors & ~state_r[entry].sectors;
       state_nxt[entry] = state_r[entry];
 
@@ -433,7 +553,7 @@ module rl_l2_mshr
       if (r_hit && r_err) begin
         state_nxt[entry].err[r_sector] = 1'b1;
       end
-      r_close    = r_hit && i_r.last;
+      r_close    = r_hit && beat.last;
       still_open = state_r[entry].bursts - BURSTS_W'(r_close);
       if (r_close) begin
         state_nxt[entry].beat_sector = state_r[entry].next_first;
@@ -442,11 +562,11 @@ module rl_l2_mshr
         state_nxt[entry].beat_sector = state_r[entry].beat_sector + 1'b1;
       end
       if (ar_take && (still_open == '0)) begin
-        state_nxt[entry].beat_sector = ar_first;
-        state_nxt[entry].head_last   = ar_last;
+        state_nxt[entry].beat_sector = take_first;
+        state_nxt[entry].head_last   = take_last;
       end else if (ar_take) begin
-        state_nxt[entry].next_first = ar_first;
-        state_nxt[entry].next_last  = ar_last;
+        state_nxt[entry].next_first = take_first;
+        state_nxt[entry].next_last  = take_last;
       end
       state_nxt[entry].bursts = still_open + BURSTS_W'(ar_take);
 
@@ -530,28 +650,31 @@ module rl_l2_mshr
       .o_err_laddr    (wb_err_laddr)
   );
 
-  // Host port, not yet used
-  assign o_host_ar_valid = 1'b0;
-  assign o_host_ar       = '0;
-  assign o_host_r_ready  = live_r;
-  assign o_gen_held      = '0;
-  assign o_window_busy   = 1'b0;
-
-  // Error events, read errors first. While one of a cause waits, later
-  // events of the same cause are dropped, because status keeps only the first
-  // address and the cause bit is already on its way.
-  assign rd_err_sent = rd_err_pend_r;
-  assign wb_err_sent = wb_err_pend_r && !rd_err_pend_r;
+  // Error events, DRAM reads first, then host reads, then write-backs. While
+  // one of a cause waits, later events of the same cause are dropped, because
+  // status keeps only the first address and the cause bit is already on its
+  // way.
+  assign rd_err_new    = r_fire && r_err;
+  assign host_err_new  = host_r_pop && r_err;
+  assign rd_err_sent   = rd_err_pend_r;
+  assign host_err_sent = host_err_pend_r && !rd_err_pend_r;
+  assign wb_err_sent   = wb_err_pend_r && !rd_err_pend_r && !host_err_pend_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_err_pend_r <= 1'b0;
-      wb_err_pend_r <= 1'b0;
+      rd_err_pend_r   <= 1'b0;
+      host_err_pend_r <= 1'b0;
+      wb_err_pend_r   <= 1'b0;
     end else begin
-      if (r_fire && r_err) begin
+      if (rd_err_new) begin
         rd_err_pend_r <= 1'b1;
       end else if (rd_err_sent) begin
         rd_err_pend_r <= 1'b0;
+      end
+      if (host_err_new) begin
+        host_err_pend_r <= 1'b1;
+      end else if (host_err_sent) begin
+        host_err_pend_r <= 1'b0;
       end
       if (wb_err_valid) begin
         wb_err_pend_r <= 1'b1;
@@ -562,17 +685,31 @@ module rl_l2_mshr
   end
 
   always_ff @(posedge i_clk) begin
-    if (r_fire && r_err && (!rd_err_pend_r || rd_err_sent)) begin
+    if (rd_err_new && (!rd_err_pend_r || rd_err_sent)) begin
       rd_err_addr_r <= {line_r[r_idx].laddr, LINE_OFF_W'(0)};
+    end
+    if (host_err_new && (!host_err_pend_r || host_err_sent)) begin
+      host_err_addr_r <= {line_r[r_idx].laddr, LINE_OFF_W'(0)};
     end
     if (wb_err_valid && (!wb_err_pend_r || wb_err_sent)) begin
       wb_err_addr_r <= {wb_err_laddr, LINE_OFF_W'(0)};
     end
   end
 
-  assign o_err_valid = rd_err_pend_r || wb_err_pend_r;
-  assign o_err.cause = rd_err_pend_r ? ERR_DRAM_READ : ERR_DRAM_WB;
-  assign o_err.addr  = rd_err_pend_r ? rd_err_addr_r : wb_err_addr_r;
+  assign o_err_valid = rd_err_pend_r || host_err_pend_r || wb_err_pend_r;
+
+  always_comb begin
+    if (rd_err_pend_r) begin
+      o_err.cause = ERR_DRAM_READ;
+      o_err.addr  = rd_err_addr_r;
+    end else if (host_err_pend_r) begin
+      o_err.cause = ERR_HOST_READ;
+      o_err.addr  = host_err_addr_r;
+    end else begin
+      o_err.cause = ERR_DRAM_WB;
+      o_err.addr  = wb_err_addr_r;
+    end
+  end
 
 `ifndef SYNTHESIS
   logic [L2_MSHRS-1:0] alloc_dup;
@@ -586,12 +723,25 @@ module rl_l2_mshr
     end
   end
 
-  a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
-      o_ar
-  ))
-  else $error("rl_l2_mshr: AR changed before it was accepted");
+  rl_axi_check #(
+      .WIDTH($bits(axi_ax_t))
+  ) u_ar_check (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (o_ar_valid),
+      .i_ready  (i_ar_ready),
+      .i_payload(o_ar)
+  );
+
+  rl_axi_check #(
+      .WIDTH($bits(axi_ax_t))
+  ) u_host_ar_check (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (o_host_ar_valid),
+      .i_ready  (i_host_ar_ready),
+      .i_payload(o_host_ar)
+  );
 
   a_ar_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -600,14 +750,35 @@ module rl_l2_mshr
   )]) + 32'(o_ar.len) < N_SECTOR))
   else $error("rl_l2_mshr: read burst crosses its line");
 
+  a_host_ar_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_host_ar_valid |-> (32'(o_host_ar.addr[LINE_OFF_W-1:$clog2(
+      SECTOR_BYTES
+  )]) + 32'(o_host_ar.len) < N_SECTOR))
+  else $error("rl_l2_mshr: host read burst crosses its line");
+
+  a_ar_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ar_load |-> !line_r[ar_idx].window) and (host_ar_load |-> line_r[host_ar_idx].window))
+  else $error("rl_l2_mshr: fetch sent to the wrong port");
+
   a_r_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_r_valid |-> (i_r.id[DRAM_ID_W-1] == BANK[0]) && (state_r[r_idx].bursts != '0))
-  else $error("rl_l2_mshr: R beat for an ID with no open burst");
+    i_r_valid |-> (i_r.id[DRAM_ID_W-1] == BANK[0])
+                  && (state_r[i_r.id[L2_MSHR_W-1:0]].bursts != '0)
+                  && !line_r[i_r.id[L2_MSHR_W-1:0]].window)
+  else $error("rl_l2_mshr: DRAM R beat for an ID with no open DRAM burst");
+
+  a_host_r_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_host_r_valid |-> (i_host_r.id[HOST_ID_W-1-:BANK_W] == BANK_W'(BANK))
+                       && (state_r[i_host_r.id[L2_MSHR_W-1:0]].bursts != '0)
+                       && line_r[i_host_r.id[L2_MSHR_W-1:0]].window)
+  else $error("rl_l2_mshr: host R beat for an ID with no open host burst");
 
   a_rlast_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_fire |-> (i_r.last == (r_sector == state_r[r_idx].head_last)))
+    beat_valid |-> (beat.last == (r_sector == state_r[r_idx].head_last)))
   else $error("rl_l2_mshr: RLAST does not match the burst length");
 
   a_alloc_free :
@@ -656,12 +827,17 @@ module rl_l2_mshr
 
   a_bursts_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r[r_idx].bursts <= MAX_BURSTS) && (state_r[ar_idx].bursts <= MAX_BURSTS))
+    (state_r[r_idx].bursts <= MAX_BURSTS) && (state_r[ar_idx].bursts <= MAX_BURSTS)
+    && (state_r[host_ar_idx].bursts <= MAX_BURSTS))
   else $error("rl_l2_mshr: more than two bursts open on one MSHR");
 
   a_err_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_err_valid))
   else $error("rl_l2_mshr: unknown error event");
+
+  a_gen_held_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_window_busy == (o_gen_held != '0))
+  else $error("rl_l2_mshr: held generations disagree with the window MSHRs");
 `endif
 
 endmodule

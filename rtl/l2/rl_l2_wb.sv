@@ -289,19 +289,25 @@ module rl_l2_wb
     end
   end
 
-  a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
-      o_aw
-  ))
-  else $error("rl_l2_wb: AW changed before it was accepted");
+  rl_axi_check #(
+      .WIDTH($bits(axi_ax_t))
+  ) u_aw_check (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (o_aw_valid),
+      .i_ready  (i_aw_ready),
+      .i_payload(o_aw)
+  );
 
-  a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_w_valid && !i_w_ready |=> o_w_valid && $stable(
-      o_w
-  ))
-  else $error("rl_l2_wb: W changed before it was accepted");
+  rl_axi_check #(
+      .WIDTH($bits(axi_w_t))
+  ) u_w_check (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (o_w_valid),
+      .i_ready  (i_w_ready),
+      .i_payload(o_w)
+  );
 
   a_wlast_on_fourth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

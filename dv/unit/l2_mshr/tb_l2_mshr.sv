@@ -71,6 +71,7 @@ module tb_l2_mshr
     input  logic [N_DRAM-1:0]                 host_rlast,
     output logic [N_DRAM-1:0][     N_GEN-1:0] gen_held,
     output logic [N_DRAM-1:0]                 window_busy,
+    output logic [N_DRAM-1:0]                 bank_r_fire,
 
     // DRAM port
     output logic                  m_axi_arvalid,
@@ -136,6 +137,8 @@ module tb_l2_mshr
   axi_w_t               m_w;
   axi_r_t               m_r;
   axi_b_t               m_b;
+
+  assign bank_r_fire = r_valid & r_ready;
 
   for (genvar bank = 0; bank < N_DRAM; bank++) begin : g_bank
     l2_alloc_t   alloc;

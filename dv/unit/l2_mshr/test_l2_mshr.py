@@ -1,4 +1,4 @@
-"""Unit tests of the L2 MSHR file and the DRAM port multiplexer."""
+"""Unit tests of the L2 MSHR file, its host read port and the DRAM port multiplexer."""
 
 import random
 from collections import deque
@@ -20,6 +20,8 @@ RESP_OKAY = 0
 RESP_SLVERR = 2
 ERR_DRAM_READ = 2
 ERR_DRAM_WB = 3
+ERR_HOST_READ = 4
+N_GEN = 16
 
 
 def bank_of(laddr):
@@ -80,6 +82,9 @@ class Config:
     fill_ready: float = 1.0
     fill_done_delay: tuple = (1, 6)
     wb_data_delay: tuple = (1, 3)
+    host_latency: tuple = (20, 40)
+    host_ar_ready: float = 1.0
+    host_r_gap: float = 0.0
 
 
 @dataclass
@@ -152,12 +157,15 @@ class Harness:
         self.now = 0
         self.mem = Memory(seed)
         self.exp_mem = Memory(seed)
+        self.host_mem = Memory(seed + 1)
         self.rd_err = set()
         self.wr_err = set()
         self.generators = [None] * N_BANK
         self.stats = {"alloc": 0, "merge": 0, "retry": 0, "covered": 0, "fill": 0, "wb": 0,
                       "wb_only": 0,
-                      "r_beats": 0, "err_events": 0, "interleaved": 0, "full": 0, "wb_full": 0}
+                      "r_beats": 0, "err_events": 0, "interleaved": 0, "full": 0, "wb_full": 0,
+                      "host_alloc": 0, "host_fill": 0, "host_beats": 0, "host_interleaved": 0,
+                      "both_r": 0, "host_r_held": 0, "gen_held": 0, "window_busy": 0}
         self.expected_errors = set()
         self.observed_errors = []
         self.finished = []
@@ -182,7 +190,11 @@ class Harness:
         self.b_current = None
         self.drive_fill_ready = [1] * N_BANK
         self.block_ar = False
+        self.block_host_ar = False
         self.r_beats_window = 0
+        self.host_queues = [dict() for _ in range(N_BANK)]
+        self.host_current = [None] * N_BANK
+        self.host_last_id = [None] * N_BANK
 
     async def reset(self, cycles=5):
         dut = self.dut
@@ -203,7 +215,8 @@ class Harness:
                      "wb_data_laddr", "wb_data_strb", "wb_data_data", "fill_done_valid",
                      "fill_done_idx", "m_axi_rvalid", "m_axi_rid", "m_axi_rdata",
                      "m_axi_rresp", "m_axi_rlast", "m_axi_bvalid", "m_axi_bid",
-                     "m_axi_bresp"):
+                     "m_axi_bresp", "host_arready", "host_rvalid", "host_rid", "host_rdata",
+                     "host_rresp", "host_rlast"):
             getattr(dut, name).value = 0
         dut.fill_ready.value = 0
         dut.m_axi_arready.value = 0
@@ -351,6 +364,7 @@ class Harness:
         dut.m_axi_wready.value = int(rng.random() < cfg.w_ready)
         self.drive_r()
         self.drive_b()
+        self.drive_host()
 
     def drive_r(self):
         dut = self.dut
@@ -377,6 +391,43 @@ class Harness:
         dut.m_axi_rresp.value = RESP_SLVERR if key in self.rd_err else RESP_OKAY
         dut.m_axi_rlast.value = int(burst["beat"] == burst["len"])
 
+    def drive_host(self):
+        """Host port of each bank: AR ready, and R beats after a latency with random gaps."""
+        dut = self.dut
+        fields = {name: [0] * N_BANK for name in ("arready", "rvalid", "rid", "rdata", "rresp",
+                                                   "rlast")}
+        for bank in range(N_BANK):
+            fields["arready"][bank] = int(not self.block_host_ar
+                                          and self.rng.random() < self.cfg.host_ar_ready)
+            queues = self.host_queues[bank]
+            if self.host_current[bank] is None and self.rng.random() >= self.cfg.host_r_gap:
+                due = [rid for rid, queue in queues.items()
+                       if queue and queue[0]["due"] <= self.now]
+                if due:
+                    if self.cfg.interleave:
+                        rid = self.rng.choice(due)
+                    else:
+                        started = [rid for rid in due if queues[rid][0]["beat"] > 0]
+                        rid = started[0] if started else min(
+                            due, key=lambda key: queues[key][0]["seq"])
+                    self.host_current[bank] = rid
+            rid = self.host_current[bank]
+            if rid is None:
+                continue
+            burst = queues[rid][0]
+            key = burst["laddr"] * N_SECTOR + burst["first"] + burst["beat"]
+            fields["rvalid"][bank] = 1
+            fields["rid"][bank] = rid
+            fields["rdata"][bank] = self.host_mem.read(key)
+            fields["rresp"][bank] = RESP_SLVERR if key in self.rd_err else RESP_OKAY
+            fields["rlast"][bank] = int(burst["beat"] == burst["len"])
+        dut.host_arready.value = pack(fields["arready"], 1)
+        dut.host_rvalid.value = pack(fields["rvalid"], 1)
+        dut.host_rid.value = pack(fields["rid"], 7)
+        dut.host_rdata.value = pack(fields["rdata"], 256)
+        dut.host_rresp.value = pack(fields["rresp"], 2)
+        dut.host_rlast.value = pack(fields["rlast"], 1)
+
     def drive_b(self):
         dut = self.dut
         if self.b_current is None:
@@ -397,10 +448,12 @@ class Harness:
             "res_kind", "res_idx", "res_wb_idx", "lk_mshr_hit", "lk_mshr_idx",
             "lk_mshr_sectors", "lk_merge_ok", "lk_wb_hit", "lk_wb_idx", "lk_held_ways",
             "mshr_free", "mshr_free_idx", "wb_free", "wb_free_idx", "fill_valid",
-            "wb_release_valid", "wb_release_idx", "err_valid")}
+            "wb_release_valid", "wb_release_idx", "err_valid", "gen_held", "window_busy",
+            "host_arvalid", "host_rready", "bank_r_fire")}
         for bank in range(N_BANK):
             self.sample_release(bank, out)
             self.check_free(bank, out)
+            self.check_window(bank, out)
             self.sample_cmd(bank, out)
             self.sample_fill(bank, out)
             self.sample_error(bank, out)
@@ -410,6 +463,7 @@ class Harness:
                 del self.line_mshr[bank][entry.laddr]
                 self.finished.append((bank, entry))
         self.sample_port()
+        self.sample_host(out)
 
     def sample_release(self, bank, out):
         if not field_of(out["wb_release_valid"], bank, 1):
@@ -433,6 +487,18 @@ class Harness:
         self.stats["wb_full"] += 1 - wb_free
         if wb_free:
             assert field_of(out["wb_free_idx"], bank, 2) not in self.wb[bank]
+
+    def check_window(self, bank, out):
+        held = 0
+        for entry in self.mshr[bank].values():
+            if entry.window:
+                held |= 1 << entry.gen
+        got = field_of(out["gen_held"], bank, N_GEN)
+        assert got == held, f"bank {bank}: gen_held {got:#06x} != {held:#06x}"
+        busy = field_of(out["window_busy"], bank, 1)
+        assert busy == int(held != 0), f"bank {bank}: window_busy {busy}"
+        self.stats["gen_held"] += bin(held).count("1")
+        self.stats["window_busy"] += busy
 
     def sample_cmd(self, bank, out):
         cmd = self.cmd[bank]
@@ -471,6 +537,7 @@ class Harness:
                                             cmd.sectors, cmd.sectors)
                 self.line_mshr[bank][cmd.laddr] = idx
                 self.stats["alloc"] += 1
+                self.stats["host_alloc"] += cmd.window
             if cmd.victim is not None:
                 wb_idx = field_of(out["res_wb_idx"], bank, 2)
                 assert wb_idx not in self.wb[bank]
@@ -525,10 +592,12 @@ class Harness:
                 exp_err |= 1 << sector
                 continue
             got = (data >> (256 * sector)) & ((1 << 256) - 1)
-            assert got == self.exp_mem.read(key), f"bank {bank}: line {laddr:#x} sector {sector} data"
+            source = self.host_mem if entry.window else self.exp_mem
+            assert got == source.read(key), f"bank {bank}: line {laddr:#x} sector {sector} data"
         assert err == exp_err, f"bank {bank}: fill err {err:#x} != {exp_err:#x}"
         entry.filled = True
         self.stats["fill"] += 1
+        self.stats["host_fill"] += entry.window
         delay = self.rng.randint(*self.cfg.fill_done_delay)
         self.fill_done_due[bank].append((self.now + delay, idx))
 
@@ -562,10 +631,56 @@ class Harness:
         if self.b_current is not None and int(dut.m_axi_bready.value):
             self.port_b()
 
-    def port_ar(self, rid, addr, length, size, burst):
-        bank, idx = rid >> 5, rid & 31
+    def sample_host(self, out):
+        dut = self.dut
+        for bank in range(N_BANK):
+            if field_of(out["host_arvalid"], bank, 1) and self.drive_host_arready(bank):
+                self.port_ar(field_of(int(dut.host_arid.value), bank, 7),
+                             field_of(int(dut.host_araddr.value), bank, 40),
+                             field_of(int(dut.host_arlen.value), bank, 8),
+                             field_of(int(dut.host_arsize.value), bank, 3),
+                             field_of(int(dut.host_arburst.value), bank, 2), host_bank=bank)
+            if self.host_current[bank] is None:
+                continue
+            if field_of(out["host_rready"], bank, 1):
+                if field_of(out["bank_r_fire"], bank, 1):
+                    self.stats["both_r"] += 1
+                self.host_r(bank)
+            else:
+                self.stats["host_r_held"] += 1
+
+    def drive_host_arready(self, bank):
+        return field_of(int(self.dut.host_arready.value), bank, 1)
+
+    def host_r(self, bank):
+        rid = self.host_current[bank]
+        queue = self.host_queues[bank][rid]
+        burst = queue[0]
+        key = burst["laddr"] * N_SECTOR + burst["first"] + burst["beat"]
+        if key in self.rd_err:
+            self.expected_errors.add((bank, ERR_HOST_READ, burst["laddr"] << 7))
+        if (self.host_last_id[bank] is not None and self.host_last_id[bank] != rid
+                and burst["beat"] > 0):
+            self.stats["host_interleaved"] += 1
+        self.host_last_id[bank] = rid
+        self.stats["host_beats"] += 1
+        if burst["beat"] == burst["len"]:
+            queue.popleft()
+            self.mshr[bank][burst["idx"]].open_bursts -= 1
+        else:
+            burst["beat"] += 1
+        self.host_current[bank] = None
+
+    def port_ar(self, rid, addr, length, size, burst, host_bank=None):
+        if host_bank is None:
+            bank, idx = rid >> 5, rid & 31
+        else:
+            bank, idx = host_bank, rid & 31
+            assert rid >> 5 == bank, f"host ARID {rid:#x} for bank {bank}"
         entry = self.mshr[bank].get(idx)
         assert entry is not None and not entry.filled, f"AR for idle MSHR {bank}/{idx}"
+        assert entry.window == int(host_bank is not None), (
+            f"MSHR {bank}/{idx} with window {entry.window} fetched on the wrong port")
         assert addr >> 7 == entry.laddr, f"AR address {addr:#x} for line {entry.laddr:#x}"
         assert addr & 31 == 0 and size == 5 and burst == 1, "AR size or burst"
         first = (addr >> 5) & 3
@@ -582,8 +697,12 @@ class Harness:
         assert entry.open_bursts < 2, "third open burst on one ID"
         entry.bursts.append(mask)
         entry.open_bursts += 1
-        latency = self.rng.randint(*self.cfg.latency)
-        queue = self.read_queues.setdefault(rid, deque())
+        if host_bank is not None:
+            latency = self.rng.randint(*self.cfg.host_latency)
+            queue = self.host_queues[bank].setdefault(rid, deque())
+        else:
+            latency = self.rng.randint(*self.cfg.latency)
+            queue = self.read_queues.setdefault(rid, deque())
         queue.append({"laddr": entry.laddr, "first": first, "len": length, "beat": 0,
                       "due": self.now + latency, "seq": self.now, "bank": bank, "idx": idx})
 
@@ -908,7 +1027,8 @@ async def test_random_reset(dut):
     """Backpressure everywhere, then reset under traffic, then clean traffic again."""
     cfg = Config(latency=(5, 120), write_latency=(2, 40), interleave=True, ar_ready=0.6,
                  aw_ready=0.5, w_ready=0.6, fill_ready=0.5, fill_done_delay=(1, 20),
-                 wb_data_delay=(1, 6))
+                 wb_data_delay=(1, 6), host_latency=(5, 120), host_ar_ready=0.6,
+                 host_r_gap=0.3)
     harness = await start(dut, 7, cfg)
     for bank in range(N_BANK):
         harness.generators[bank] = random_traffic(harness, bank, 100000, sets=16, tags=32)
@@ -919,4 +1039,155 @@ async def test_random_reset(dut):
         harness.generators[bank] = random_traffic(harness, bank, 400, sets=16, tags=32)
     await harness.drain()
     assert harness.stats["fill"] > 400 and harness.stats["wb_full"] > 100, harness.stats
+    assert harness.stats["host_fill"] > 150, harness.stats
+    dut._log.info("stats %s", harness.stats)
+
+
+def window_traffic(harness, bank, count, window_rate, merge_rate=0.3, sets=16, tags=64):
+    """Random misses and merges where a share of the allocations are window lines."""
+    for cmd in random_traffic(harness, bank, count, merge_rate=merge_rate, sets=sets, tags=tags):
+        if cmd != "wait":
+            cmd.window = int(harness.rng.random() < window_rate)
+        yield cmd
+
+
+@cocotb.test()
+async def test_host_fetch(dut):
+    """Window allocations fetch on the host port with bank IDs, merges add host bursts."""
+    cfg = Config(host_latency=(10, 80), interleave=True, host_ar_ready=0.7, host_r_gap=0.3,
+                 fill_done_delay=(1, 12))
+    harness = await start(dut, 11, cfg)
+    for bank in range(N_BANK):
+        harness.generators[bank] = window_traffic(harness, bank, 400, 1.0)
+    await harness.drain()
+    stats = harness.stats
+    assert stats["host_alloc"] == stats["alloc"] and stats["host_fill"] == stats["fill"], stats
+    assert stats["r_beats"] == 0 and stats["host_fill"] > 500, stats
+    assert stats["host_interleaved"] > 50 and stats["merge"] > 50, stats
+    several = sum(1 for bank in range(N_BANK) for entry in harness.history(bank)
+                  if len(entry.bursts) > 1)
+    assert several > 10, several
+    dut._log.info("stats %s", stats)
+
+
+@cocotb.test()
+async def test_host_and_dram(dut):
+    """Host and DRAM R beats in one cycle: both kept, host RREADY held only when needed."""
+    cfg = Config(latency=(20, 40), host_latency=(20, 40), interleave=True,
+                 fill_done_delay=(1, 4))
+    harness = await start(dut, 12, cfg)
+    for bank in range(N_BANK):
+        harness.generators[bank] = window_traffic(harness, bank, 600, 0.5, merge_rate=0.1,
+                                                  sets=64, tags=1 << 10)
+    await harness.drain()
+    stats = harness.stats
+    assert stats["both_r"] > 200, stats
+    assert stats["host_r_held"] > 0, stats
+    assert 0.3 * stats["fill"] < stats["host_fill"] < 0.7 * stats["fill"], stats
+    assert stats["fill"] == stats["alloc"], stats
+
+    # The DRAM port never sees backpressure from the host queue
+    assert int(dut.m_axi_rready.value) == 1
+    dut._log.info("stats %s", stats)
+
+
+@cocotb.test()
+async def test_host_errors(dut):
+    """Read errors on host fetches give error bits and HOST_READ, DRAM ones DRAM_READ."""
+    harness = await start(dut, 13, Config(latency=(20, 30), host_latency=(20, 30)))
+    expected = []
+
+    def traffic(bank):
+        for step in range(60):
+            laddr = harness.fresh_line(bank)
+            sectors = harness.rng.randrange(1, ALL_SECTORS + 1)
+            window = step % 2
+            if step % 3 == 0:
+                sector = harness.rng.choice(sectors_in(span_of(sectors)))
+                harness.rd_err.add(laddr * N_SECTOR + sector)
+                cause = ERR_HOST_READ if window else ERR_DRAM_READ
+                expected.append((bank, cause, laddr << 7))
+            yield Cmd(laddr, sectors, window=window, gen=step % N_GEN)
+            for _ in range(40):
+                yield "wait"
+
+    for bank in range(N_BANK):
+        harness.generators[bank] = traffic(bank)
+    await harness.drain()
+    await harness.run(10)
+    assert sorted(harness.observed_errors) == sorted(expected), (
+        set(expected) ^ set(harness.observed_errors))
+    assert any(event[1] == ERR_HOST_READ for event in expected), expected
+
+    # Both causes at once: host and DRAM errors land together and neither is lost
+    harness.observed_errors.clear()
+    harness.expected_errors.clear()
+    expected.clear()
+
+    def burst(bank):
+        for _ in range(8):
+            for window in (0, 1):
+                laddr = harness.fresh_line(bank)
+                harness.rd_err.add(laddr * N_SECTOR)
+                expected.append((bank, ERR_HOST_READ if window else ERR_DRAM_READ, laddr << 7))
+                yield Cmd(laddr, 0b0001, window=window)
+            for _ in range(80):
+                yield "wait"
+
+    harness.cfg.latency = (30, 30)
+    harness.cfg.host_latency = (30, 30)
+    for bank in range(N_BANK):
+        harness.generators[bank] = burst(bank)
+    await harness.drain()
+    await harness.run(10)
+    assert sorted(harness.observed_errors) == sorted(expected), (
+        set(expected) ^ set(harness.observed_errors))
+    dut._log.info("stats %s", harness.stats)
+
+
+@cocotb.test()
+async def test_gen_held(dut):
+    """Held generations rise with window allocations and fall at fill done, window_busy too."""
+    harness = await start(dut, 14, Config(host_latency=(10, 20), fill_done_delay=(30, 60)))
+    harness.block_host_ar = True
+    gens = [[3, 3, 7, 15, 0], [1, 9, 9, 14, 2]]
+
+    def allocate(bank):
+        for gen in gens[bank]:
+            yield Cmd(harness.fresh_line(bank), ALL_SECTORS, window=1, gen=gen)
+        for _ in range(3):
+            yield Cmd(harness.fresh_line(bank), ALL_SECTORS, window=0, gen=11)
+
+    for bank in range(N_BANK):
+        harness.generators[bank] = allocate(bank)
+    await harness.run(100)
+    for bank in range(N_BANK):
+        want = sum(1 << gen for gen in set(gens[bank]))
+        assert field_of(int(dut.gen_held.value), bank, N_GEN) == want
+        assert field_of(int(dut.window_busy.value), bank, 1) == 1
+
+    # Release one generation at a time: the bit stays while any MSHR of it waits
+    harness.block_host_ar = False
+    falls = 0
+    last = int(dut.gen_held.value)
+    settle = 2
+    for _ in range(2000):
+        await harness.cycle()
+        now = int(dut.gen_held.value)
+        falls += bin(last & ~now).count("1")
+        last = now
+        if harness.idle():
+            settle -= 1
+            if settle == 0:
+                break
+    assert harness.idle(), harness.pending_summary()
+    assert int(dut.gen_held.value) == 0 and int(dut.window_busy.value) == 0
+    assert falls == sum(len(set(gen_list)) for gen_list in gens), falls
+
+    # Random window traffic keeps the per-cycle comparison busy
+    for bank in range(N_BANK):
+        harness.generators[bank] = window_traffic(harness, bank, 300, 0.6)
+    harness.cfg.fill_done_delay = (1, 30)
+    await harness.drain()
+    assert harness.stats["gen_held"] > 1000 and harness.stats["window_busy"] > 500, harness.stats
     dut._log.info("stats %s", harness.stats)
