@@ -26,6 +26,7 @@ rtl/l2/rl_l2_pipe_input.sv
 rtl/l2/rl_l2_pipe_replay.sv
 rtl/l2/rl_l2_pipe_data.sv
 rtl/l2/rl_l2_pipe.sv
+rtl/l2/rl_l2_wt.sv
 rtl/l2/rl_l2_bank.sv
 rtl/l2/rl_mem_mux.sv
 rtl/csr/rl_csr_counter.sv
