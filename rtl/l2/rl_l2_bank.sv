@@ -1,4 +1,5 @@
-// One L2 bank: the tag pipeline with its atomic ALU, and the MSHR file
+// One L2 bank: the tag pipeline with its atomic ALU, the MSHR file and the
+// write-through unit of the host window
 module rl_l2_bank
   import rl_pkg::*;
 #(
@@ -33,7 +34,6 @@ module rl_l2_bank
     output logic                    o_err_valid,
     output err_evt_t                o_err,
     // Window and generation
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic     [ LADDR_W-1:0] i_window_base,
     input  logic     [ LADDR_W-1:0] i_window_limit,
     input  logic                    i_window_enable,
@@ -42,7 +42,6 @@ module rl_l2_bank
     input  logic     [L2_GEN_W-1:0] i_gen,
     input  logic                    i_sweep_start,
     input  logic                    i_scrub_urgent,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                    o_sweep_active,
     output logic                    o_sweep_done,
     output logic     [   N_GEN-1:0] o_gen_held,
@@ -55,48 +54,53 @@ module rl_l2_bank
     output logic                    o_host_r_ready,
     output logic                    o_host_aw_valid,
     output axi_ax_t                 o_host_aw,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                    i_host_aw_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                    o_host_w_valid,
     output axi_w_t                  o_host_w,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                    i_host_w_ready,
     input  logic                    i_host_b_valid,
     input  axi_b_t                  i_host_b,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                    o_host_b_ready,
     output logic                    o_wt_err_valid,
     output err_evt_t                o_wt_err
 );
 
-  logic        [  LADDR_W-1:0] lookup_laddr;
-  logic                        lookup_mshr_hit;
-  logic        [L2_MSHR_W-1:0] lookup_mshr_idx;
-  logic        [ N_SECTOR-1:0] lookup_mshr_sectors;
-  logic                        lookup_mshr_merge_ok;
-  logic                        lookup_wb_hit;
-  logic        [  L2_WB_W-1:0] lookup_wb_idx;
-  logic        [  L2_WAYS-1:0] lookup_held_ways;
-  logic                        mshr_free;
-  logic        [L2_MSHR_W-1:0] mshr_free_idx;
-  logic                        wb_free;
-  logic        [  L2_WB_W-1:0] wb_free_idx;
-  logic                        alloc_valid;
-  l2_alloc_t                   alloc;
-  logic                        merge_valid;
-  logic        [L2_MSHR_W-1:0] merge_idx;
-  logic        [ N_SECTOR-1:0] merge_sectors;
-  logic                        wb_data_valid;
-  l2_wb_data_t                 wb_data;
-  logic                        fill_valid;
-  l2_fill_t                    fill;
-  logic                        fill_ready;
-  logic                        fill_done_valid;
-  logic        [L2_MSHR_W-1:0] fill_done_idx;
-  logic                        wb_release_valid;
-  logic        [  L2_WB_W-1:0] wb_release_idx;
-  logic                        mshr_window_busy;
+  logic        [    LADDR_W-1:0] lookup_laddr;
+  logic                          lookup_mshr_hit;
+  logic        [  L2_MSHR_W-1:0] lookup_mshr_idx;
+  logic        [   N_SECTOR-1:0] lookup_mshr_sectors;
+  logic                          lookup_mshr_merge_ok;
+  logic                          lookup_wb_hit;
+  logic        [    L2_WB_W-1:0] lookup_wb_idx;
+  logic        [    L2_WAYS-1:0] lookup_held_ways;
+  logic                          mshr_free;
+  logic        [  L2_MSHR_W-1:0] mshr_free_idx;
+  logic                          wb_free;
+  logic        [    L2_WB_W-1:0] wb_free_idx;
+  logic                          alloc_valid;
+  l2_alloc_t                     alloc;
+  logic                          merge_valid;
+  logic        [  L2_MSHR_W-1:0] merge_idx;
+  logic        [   N_SECTOR-1:0] merge_sectors;
+  logic                          wb_data_valid;
+  l2_wb_data_t                   wb_data;
+  logic                          fill_valid;
+  l2_fill_t                      fill;
+  logic                          fill_ready;
+  logic                          fill_done_valid;
+  logic        [  L2_MSHR_W-1:0] fill_done_idx;
+  logic                          wb_release_valid;
+  logic        [    L2_WB_W-1:0] wb_release_idx;
+  logic                          mshr_window_busy;
+  logic                          pipe_window_busy;
+  logic                          wt_busy;
+  logic                          wt_push_valid;
+  l2_wt_req_t                    wt_push;
+  logic        [L2_WT_CNT_W-1:0] wt_free;
+  logic                          wt_lookup_hit;
+  logic                          wt_ack_valid;
+  l2_wt_ack_t                    wt_ack;
+  logic                          wt_ack_take;
 
   rl_l2_pipe #(
       .BANK(BANK)
@@ -137,7 +141,24 @@ module rl_l2_bank
       .o_fill_done_valid     (fill_done_valid),
       .o_fill_done_idx       (fill_done_idx),
       .i_wb_release_valid    (wb_release_valid),
-      .i_wb_release_idx      (wb_release_idx)
+      .i_wb_release_idx      (wb_release_idx),
+      .i_window_base         (i_window_base),
+      .i_window_limit        (i_window_limit),
+      .i_window_enable       (i_window_enable),
+      .i_window_hold         (i_window_hold),
+      .o_window_busy         (pipe_window_busy),
+      .i_gen                 (i_gen),
+      .i_sweep_start         (i_sweep_start),
+      .i_scrub_urgent        (i_scrub_urgent),
+      .o_sweep_active        (o_sweep_active),
+      .o_sweep_done          (o_sweep_done),
+      .o_wt_push_valid       (wt_push_valid),
+      .o_wt_push             (wt_push),
+      .i_wt_free             (wt_free),
+      .i_wt_lookup_hit       (wt_lookup_hit),
+      .i_wt_ack_valid        (wt_ack_valid),
+      .i_wt_ack              (wt_ack),
+      .o_wt_ack_take         (wt_ack_take)
   );
 
   rl_l2_mshr #(
@@ -198,17 +219,34 @@ module rl_l2_bank
       .o_window_busy         (mshr_window_busy)
   );
 
-  // Write-through, scrubber and window traffic are not built yet
-  assign o_window_busy   = mshr_window_busy;
-  assign o_sweep_active  = 1'b0;
-  assign o_sweep_done    = 1'b0;
-  assign o_host_aw_valid = 1'b0;
-  assign o_host_aw       = '0;
-  assign o_host_w_valid  = 1'b0;
-  assign o_host_w        = '0;
-  assign o_host_b_ready  = 1'b1;
-  assign o_wt_err_valid  = 1'b0;
-  assign o_wt_err        = '0;
+  rl_l2_wt #(
+      .BANK(BANK)
+  ) u_wt (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push_valid  (wt_push_valid),
+      .i_push        (wt_push),
+      .o_free        (wt_free),
+      .i_lookup_laddr(lookup_laddr),
+      .o_lookup_hit  (wt_lookup_hit),
+      .o_ack_valid   (wt_ack_valid),
+      .o_ack         (wt_ack),
+      .i_ack_take    (wt_ack_take),
+      .o_busy        (wt_busy),
+      .o_aw_valid    (o_host_aw_valid),
+      .o_aw          (o_host_aw),
+      .i_aw_ready    (i_host_aw_ready),
+      .o_w_valid     (o_host_w_valid),
+      .o_w           (o_host_w),
+      .i_w_ready     (i_host_w_ready),
+      .i_b_valid     (i_host_b_valid),
+      .i_b           (i_host_b),
+      .o_b_ready     (o_host_b_ready),
+      .o_err_valid   (o_wt_err_valid),
+      .o_err         (o_wt_err)
+  );
+
+  assign o_window_busy = pipe_window_busy || mshr_window_busy || wt_busy;
 
 `ifndef SYNTHESIS
   a_fill_done_after_accept :

@@ -1,52 +1,72 @@
 // Tag pipeline of one L2 bank. The front (rl_l2_pipe_front) runs P0 and P1,
 // the decision (rl_l2_pipe_decide) runs P2, and P3 to P5 live in
-// rl_l2_pipe_data. We keep the stage registers, the tag array and the LRU bits
-// here, and write tag state at P4, once a store's byte-valid row is known.
+// rl_l2_pipe_data. We keep the stage registers, the tag array, the LRU bits
+// and the window kind and generation of every MSHR here, and write tag state
+// at P4, once a store's byte-valid row is known.
 module rl_l2_pipe
   import rl_pkg::*;
   import rl_l2_pipe_pkg::*;
 #(
     parameter int unsigned BANK = 0
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    output logic                        o_init_done,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    output logic                          o_init_done,
     // Crossbar
-    input  logic                        i_req_valid,
-    input  xreq_t                       i_req,
-    output logic                        o_req_ready,
-    output logic        [     N_CU-1:0] o_rsp_room,
-    output logic                        o_rsp_valid,
-    output xrsp_t                       o_rsp,
-    input  logic        [     N_CU-1:0] i_rsp_credit,
-    output logic                        o_atomic_done,
+    input  logic                          i_req_valid,
+    input  xreq_t                         i_req,
+    output logic                          o_req_ready,
+    output logic        [       N_CU-1:0] o_rsp_room,
+    output logic                          o_rsp_valid,
+    output xrsp_t                         o_rsp,
+    input  logic        [       N_CU-1:0] i_rsp_credit,
+    output logic                          o_atomic_done,
     // MSHR file
-    output logic        [  LADDR_W-1:0] o_lookup_laddr,
-    input  logic                        i_lookup_mshr_hit,
-    input  logic        [L2_MSHR_W-1:0] i_lookup_mshr_idx,
-    input  logic        [ N_SECTOR-1:0] i_lookup_mshr_sectors,
-    input  logic                        i_lookup_mshr_merge_ok,
-    input  logic                        i_lookup_wb_hit,
-    input  logic        [  L2_WB_W-1:0] i_lookup_wb_idx,
-    input  logic        [  L2_WAYS-1:0] i_lookup_held_ways,
-    input  logic                        i_mshr_free,
-    input  logic        [L2_MSHR_W-1:0] i_mshr_free_idx,
-    input  logic                        i_wb_free,
-    input  logic        [  L2_WB_W-1:0] i_wb_free_idx,
-    output logic                        o_alloc_valid,
-    output l2_alloc_t                   o_alloc,
-    output logic                        o_merge_valid,
-    output logic        [L2_MSHR_W-1:0] o_merge_idx,
-    output logic        [ N_SECTOR-1:0] o_merge_sectors,
-    output logic                        o_wb_data_valid,
-    output l2_wb_data_t                 o_wb_data,
-    input  logic                        i_fill_valid,
-    input  l2_fill_t                    i_fill,
-    output logic                        o_fill_ready,
-    output logic                        o_fill_done_valid,
-    output logic        [L2_MSHR_W-1:0] o_fill_done_idx,
-    input  logic                        i_wb_release_valid,
-    input  logic        [  L2_WB_W-1:0] i_wb_release_idx
+    output logic        [    LADDR_W-1:0] o_lookup_laddr,
+    input  logic                          i_lookup_mshr_hit,
+    input  logic        [  L2_MSHR_W-1:0] i_lookup_mshr_idx,
+    input  logic        [   N_SECTOR-1:0] i_lookup_mshr_sectors,
+    input  logic                          i_lookup_mshr_merge_ok,
+    input  logic                          i_lookup_wb_hit,
+    input  logic        [    L2_WB_W-1:0] i_lookup_wb_idx,
+    input  logic        [    L2_WAYS-1:0] i_lookup_held_ways,
+    input  logic                          i_mshr_free,
+    input  logic        [  L2_MSHR_W-1:0] i_mshr_free_idx,
+    input  logic                          i_wb_free,
+    input  logic        [    L2_WB_W-1:0] i_wb_free_idx,
+    output logic                          o_alloc_valid,
+    output l2_alloc_t                     o_alloc,
+    output logic                          o_merge_valid,
+    output logic        [  L2_MSHR_W-1:0] o_merge_idx,
+    output logic        [   N_SECTOR-1:0] o_merge_sectors,
+    output logic                          o_wb_data_valid,
+    output l2_wb_data_t                   o_wb_data,
+    input  logic                          i_fill_valid,
+    input  l2_fill_t                      i_fill,
+    output logic                          o_fill_ready,
+    output logic                          o_fill_done_valid,
+    output logic        [  L2_MSHR_W-1:0] o_fill_done_idx,
+    input  logic                          i_wb_release_valid,
+    input  logic        [    L2_WB_W-1:0] i_wb_release_idx,
+    // Window, generation and sweeps
+    input  logic        [    LADDR_W-1:0] i_window_base,
+    input  logic        [    LADDR_W-1:0] i_window_limit,
+    input  logic                          i_window_enable,
+    input  logic                          i_window_hold,
+    output logic                          o_window_busy,
+    input  logic        [   L2_GEN_W-1:0] i_gen,
+    input  logic                          i_sweep_start,
+    input  logic                          i_scrub_urgent,
+    output logic                          o_sweep_active,
+    output logic                          o_sweep_done,
+    // Write-through unit
+    output logic                          o_wt_push_valid,
+    output l2_wt_req_t                    o_wt_push,
+    input  logic        [L2_WT_CNT_W-1:0] i_wt_free,
+    input  logic                          i_wt_lookup_hit,
+    input  logic                          i_wt_ack_valid,
+    input  l2_wt_ack_t                    i_wt_ack,
+    output logic                          o_wt_ack_take
 );
 
   // Initialization walk
@@ -87,19 +107,21 @@ module rl_l2_pipe
   // P1
   l2_issue_t                     p1_r;
   logic       [   TAG_ROW_W-1:0] tag_rdata;
-  l2_way_t                       p1_ways        [L2_WAYS];
+  l2_way_t                       p1_ways        [ L2_WAYS];
   logic       [     L2_WAYS-1:0] p1_tag_match;
   logic       [     N_OLDER-1:0] p1_same_set;
   logic       [     N_OLDER-1:0] p1_same_line;
+  logic                          p1_window;
 
   // P2
   l2_issue_t                     p2_r;
-  l2_way_t                       p2_ways_r      [L2_WAYS];
+  l2_way_t                       p2_ways_r      [ L2_WAYS];
   logic       [     L2_WAYS-1:0] p2_tag_match_r;
   logic       [      PLRU_W-1:0] p2_lru_r;
   logic                          p2_cam_hit_r;
   logic       [     N_OLDER-1:0] p2_same_set_r;
   logic       [     N_OLDER-1:0] p2_same_line_r;
+  logic                          p2_window_r;
   logic                          mshr_installed;
   logic                          mshr_release;
   l2_pass_t                      decide;
@@ -117,13 +139,18 @@ module rl_l2_pipe
   logic       [    L2_SET_W-1:0] tag_waddr;
   logic       [   TAG_ROW_W-1:0] tag_wdata;
   logic       [   TAG_ROW_W-1:0] tag_wmask;
+  logic       [     L2_WAYS-1:0] p4_ways;
 
   // LRU
-  logic       [      PLRU_W-1:0] lru_r          [L2_SETS];
+  logic       [      PLRU_W-1:0] lru_r          [ L2_SETS];
 
   // MSHRs whose fill is installed but which still hold their way
   logic       [    L2_MSHRS-1:0] installed_r;
   logic                          fill_installed;
+
+  // Window kind and generation of every MSHR, from its allocation
+  logic       [    L2_MSHRS-1:0] mshr_window_r;
+  logic       [    L2_GEN_W-1:0] mshr_gen_r     [L2_MSHRS];
 
   // Initialization walk
   always_ff @(posedge i_clk) begin
@@ -234,7 +261,17 @@ module rl_l2_pipe
       .o_p1_ways      (p1_ways),
       .o_p1_tag_match (p1_tag_match),
       .o_p1_same_set  (p1_same_set),
-      .o_p1_same_line (p1_same_line)
+      .o_p1_same_line (p1_same_line),
+      .i_ack_valid    (i_wt_ack_valid),
+      .i_ack_dst      (i_wt_ack.rsp.dst),
+      .i_sweep_start  (i_sweep_start),
+      .i_scrub_urgent (i_scrub_urgent),
+      .o_sweep_active (o_sweep_active),
+      .o_sweep_done   (o_sweep_done),
+      .i_window_base  (i_window_base),
+      .i_window_limit (i_window_limit),
+      .i_window_enable(i_window_enable),
+      .o_p1_window    (p1_window)
   );
 
   // Stage registers of P1 and P2
@@ -261,6 +298,7 @@ module rl_l2_pipe
     p2_cam_hit_r   <= rq_cam_hit;
     p2_same_set_r  <= p1_same_set;
     p2_same_line_r <= p1_same_line;
+    p2_window_r    <= p1_window;
   end
 
   // P2
@@ -299,7 +337,14 @@ module rl_l2_pipe
       .o_merge_idx           (o_merge_idx),
       .o_merge_sectors       (o_merge_sectors),
       .o_mshr_release        (mshr_release),
-      .o_pass                (decide)
+      .o_pass                (decide),
+      .i_p2_window           (p2_window_r),
+      .i_lookup_mshr_window  (mshr_window_r[i_lookup_mshr_idx]),
+      .i_lookup_mshr_gen     (mshr_gen_r[i_lookup_mshr_idx]),
+      .i_gen                 (i_gen),
+      .i_window_hold         (i_window_hold),
+      .i_wt_free             (i_wt_free),
+      .i_wt_lookup_hit       (i_wt_lookup_hit)
   );
 
   assign o_lookup_laddr = p2_r.desc.hdr.laddr;
@@ -318,7 +363,7 @@ module rl_l2_pipe
       p5_r       <= p4_r;
       p6_r.valid <= p5_r.valid && p5_r.tw_valid;
       p6_r.set   <= l2_set_of(p5_r.desc.hdr.laddr);
-      p6_r.way   <= p5_r.way;
+      p6_r.ways  <= tw_ways_of(p5_r);
       p6_r.state <= p5_state_r;
     end
   end
@@ -339,7 +384,10 @@ module rl_l2_pipe
     end
   end
 
-  // Tag array: the walk clears every set, then P4 writes one way
+  // Tag array: the walk clears every set, then P4 writes one way, or the
+  // ways a scrub pass clears
+  assign p4_ways = tw_ways_of(p4_r);
+
   always_comb begin
     tag_we    = !init_done_r || (p4_r.valid && p4_r.tw_valid);
     tag_waddr = init_done_r ? l2_set_of(p4_r.desc.hdr.laddr) : init_set_r;
@@ -347,7 +395,11 @@ module rl_l2_pipe
     tag_wmask = '1;
     if (init_done_r) begin
       tag_wmask = '0;
-      tag_wmask[p4_r.way*WAY_STATE_W+:WAY_STATE_W] = '1;
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        if (p4_ways[way]) begin
+          tag_wmask[way*WAY_STATE_W+:WAY_STATE_W] = '1;
+        end
+      end
     end
   end
 
@@ -387,8 +439,24 @@ module rl_l2_pipe
       .o_wb_data_valid(o_wb_data_valid),
       .o_wb_data      (o_wb_data),
       .o_rsp_valid    (o_rsp_valid),
-      .o_rsp          (o_rsp)
+      .o_rsp          (o_rsp),
+      .i_ack          (i_wt_ack),
+      .o_ack_take     (o_wt_ack_take),
+      .o_wt_push_valid(o_wt_push_valid),
+      .o_wt_push      (o_wt_push)
   );
+
+  // Window passes decided and not yet handed to the MSHR file or the
+  // write-through unit
+  assign o_window_busy = window_pass(p3_r) || window_pass(p4_r) || window_pass(p5_r);
+
+  // Only the kind of the pass is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic window_pass(input l2_pass_t pass);
+    return pass.valid && pass.window && ((pass.act == ACT_MISS) || (pass.act == ACT_MERGE)
+                                         || pass.wt);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // One pulse per atomic performed, as it writes its sector
   assign o_atomic_done     = p5_r.valid && (p5_r.act == ACT_ATOMIC);
@@ -401,6 +469,13 @@ module rl_l2_pipe
   assign fill_installed    = p5_r.valid && (p5_r.act == ACT_FILL);
   assign o_fill_done_valid = mshr_release;
   assign o_fill_done_idx   = i_lookup_mshr_idx;
+
+  always_ff @(posedge i_clk) begin
+    if (o_alloc_valid && (o_alloc.sectors != '0)) begin
+      mshr_window_r[i_mshr_free_idx] <= o_alloc.window;
+      mshr_gen_r[i_mshr_free_idx]    <= o_alloc.gen;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -2,7 +2,8 @@
 // and the byte-valid row, P4 merges store and fill data, runs the atomic ALU,
 // hands victims to the write-back buffer and sends the first response beat,
 // and P5 writes the merged sectors back, with an atomic's new word merged from
-// the ALU register, and sends the second beat of a two-half load.
+// the ALU register, sends the second beat of a two-half load and hands a
+// window store or atomic to the write-through unit.
 module rl_l2_pipe_data
   import rl_pkg::*;
   import rl_l2_pipe_pkg::*;
@@ -30,48 +31,57 @@ module rl_l2_pipe_data
     output l2_wb_data_t                    o_wb_data,
     // Responses
     output logic                           o_rsp_valid,
-    output xrsp_t                          o_rsp
+    output xrsp_t                          o_rsp,
+    // Write-through acknowledgment answered at P4, and new write-throughs at P5
+    input  l2_wt_ack_t                     i_ack,
+    output logic                           o_ack_take,
+    output logic                           o_wt_push_valid,
+    output l2_wt_req_t                     o_wt_push
 );
 
   localparam int unsigned BV_W = LINE_BYTES;
   localparam int unsigned WORD_W = 64;
   localparam int unsigned SLOT_W = 32;
 
-  logic  [N_SECTOR-1:0] col_rd;
-  logic  [N_SECTOR-1:0] col_wr;
-  logic  [   ROW_W-1:0] rd_row;
-  logic  [   ROW_W-1:0] wr_row;
-  logic  [SECTOR_W-1:0] col_rdata    [N_SECTOR];
-  logic  [SECTOR_W-1:0] col_wdata_r  [N_SECTOR];
-  logic  [SECTOR_W-1:0] col_wdata    [N_SECTOR];
-  logic  [SECTOR_W-1:0] col_wdata_out[N_SECTOR];
-  logic                 bv_rd;
-  logic                 bv_wr;
-  logic  [    BV_W-1:0] bv_rdata;
-  logic  [    BV_W-1:0] bv_wdata_r;
-  logic  [    BV_W-1:0] bv_wdata;
+  logic  [  N_SECTOR-1:0] col_rd;
+  logic  [  N_SECTOR-1:0] col_wr;
+  logic  [     ROW_W-1:0] rd_row;
+  logic  [     ROW_W-1:0] wr_row;
+  logic  [  SECTOR_W-1:0] col_rdata    [N_SECTOR];
+  logic  [  SECTOR_W-1:0] col_wdata_r  [N_SECTOR];
+  logic  [  SECTOR_W-1:0] col_wdata    [N_SECTOR];
+  logic  [  SECTOR_W-1:0] col_wdata_out[N_SECTOR];
+  logic                   bv_rd;
+  logic                   bv_wr;
+  logic  [      BV_W-1:0] bv_rdata;
+  logic  [      BV_W-1:0] bv_wdata_r;
+  logic  [      BV_W-1:0] bv_wdata;
 
-  logic  [  LINE_W-1:0] line_old;
-  logic  [  LINE_W-1:0] line_new;
-  logic  [    BV_W-1:0] bv_new;
-  logic  [N_SECTOR-1:0] full_new;
+  logic  [    LINE_W-1:0] line_old;
+  logic  [    LINE_W-1:0] line_new;
+  logic  [      BV_W-1:0] bv_new;
+  logic  [  N_SECTOR-1:0] full_new;
 
-  logic                 beat0;
-  logic                 beat1;
-  logic                 first_half;
-  xrsp_t                rsp_nxt;
-  logic                 rsp_valid_r;
-  xrsp_t                rsp_r;
-  logic  [  BEAT_W-1:0] hold_r;
+  logic                   beat0;
+  logic                   beat1;
+  logic                   first_half;
+  xrsp_t                  rsp_nxt;
+  logic                   rsp_valid_r;
+  xrsp_t                  rsp_r;
+  logic  [    BEAT_W-1:0] hold_r;
 
-  logic  [  WORD_W-1:0] operand_nxt;
-  logic  [  WORD_W-1:0] compare_nxt;
-  logic  [  WORD_W-1:0] operand_r;
-  logic  [  WORD_W-1:0] compare_r;
-  logic                 atom_valid;
-  logic  [  WORD_W-1:0] array_word;
-  logic  [  WORD_W-1:0] atom_old;
-  logic  [  WORD_W-1:0] atom_result;
+  logic  [    WORD_W-1:0] operand_nxt;
+  logic  [    WORD_W-1:0] compare_nxt;
+  logic  [    WORD_W-1:0] operand_r;
+  logic  [    WORD_W-1:0] compare_r;
+  logic                   atom_valid;
+  logic  [    WORD_W-1:0] array_word;
+  logic  [    WORD_W-1:0] atom_old;
+  logic  [    WORD_W-1:0] atom_result;
+
+  logic  [LINE_BYTES-1:0] wt_strb_nxt;
+  logic  [LINE_BYTES-1:0] wt_strb_r;
+  logic  [    WORD_W-1:0] wt_old_r;
 
   // Array ports: P3 reads, P5 writes
   assign rd_row = {l2_set_of(i_p3.desc.hdr.laddr), i_p3.way};
@@ -268,7 +278,16 @@ module rl_l2_pipe_data
       rsp_nxt.half = (i_p4.desc.hdr.op == OP_STORE) ? 1'b0 : first_half;
       rsp_nxt.err  = (i_p4.act == ACT_RSP_ERR);
       rsp_nxt.last = (i_p4.beats == 2'd1);
-      if (i_p4.act == ACT_LOAD_HIT) begin
+      if (i_p4.act == ACT_ACK) begin
+        rsp_nxt.id   = i_ack.rsp.id;
+        rsp_nxt.op   = i_ack.rsp.op;
+        rsp_nxt.dst  = i_ack.rsp.dst;
+        rsp_nxt.half = i_ack.rsp.half;
+        rsp_nxt.err  = i_ack.err;
+        if (i_ack.rsp.op == OP_ATOMIC) begin
+          rsp_nxt.data = {2{merge_word('0, i_ack.rsp.old, i_ack.rsp.word, i_ack.rsp.asize)}};
+        end
+      end else if (i_p4.act == ACT_LOAD_HIT) begin
         rsp_nxt.data = line_old[first_half*BEAT_W+:BEAT_W];
       end else if (i_p4.act == ACT_ATOMIC) begin
         // The old word lands in its lanes whichever sector of the half it is in
@@ -296,6 +315,49 @@ module rl_l2_pipe_data
 
   assign o_rsp_valid = rsp_valid_r;
   assign o_rsp       = rsp_r;
+
+  assign o_ack_take  = i_p4.valid && (i_p4.act == ACT_ACK);
+
+  // Write-through: bytes a store wrote, or the word an atomic wrote
+  always_comb begin
+    logic [1:0] sector;
+    sector      = sector_of(i_p4.desc.hdr.sectors);
+    wt_strb_nxt = '0;
+    if (i_p4.act == ACT_STORE) begin
+      wt_strb_nxt = i_pl_mask;
+    end else begin
+      for (int unsigned slot = 0; slot < N_WORD; slot++) begin
+        if ((WORD_IDX_W'(slot) == i_p4.desc.word)
+            || (i_p4.desc.hdr.asize && (WORD_IDX_W'(slot) == (i_p4.desc.word | WORD_IDX_W'(1))))) begin
+          wt_strb_nxt[(32'(sector)*N_WORD+slot)*4+:4] = '1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_p4.valid && i_p4.wt) begin
+      wt_strb_r <= wt_strb_nxt;
+      wt_old_r  <= atom_old;
+    end
+  end
+
+  always_comb begin
+    o_wt_push_valid = i_p5.valid && i_p5.wt;
+    o_wt_push = '0;
+    o_wt_push.laddr = i_p5.desc.hdr.laddr;
+    o_wt_push.strb = wt_strb_r;
+    o_wt_push.rsp.id = i_p5.desc.hdr.id;
+    o_wt_push.rsp.op = i_p5.desc.hdr.op;
+    o_wt_push.rsp.dst = i_p5.desc.src;
+    o_wt_push.rsp.half = (i_p5.desc.hdr.op == OP_STORE) ? 1'b0 : (i_p5.desc.hdr.sectors[1:0] == '0);
+    o_wt_push.rsp.asize = i_p5.desc.hdr.asize;
+    o_wt_push.rsp.word = i_p5.desc.word;
+    o_wt_push.rsp.old = wt_old_r;
+    for (int unsigned col = 0; col < N_SECTOR; col++) begin
+      o_wt_push.data[col*SECTOR_W+:SECTOR_W] = col_wdata_out[col];
+    end
+  end
 
   function automatic logic [1:0] sector_of(input logic [N_SECTOR-1:0] sectors);
     logic [1:0] sector;

@@ -1,7 +1,8 @@
 // Decision stage of the L2 bank pipeline (P2). We first apply the tag and LRU
 // state written by the passes ahead since this pass read its tag row, then
-// check line hazards, the replay queue and the MSHR file, choose a victim and
-// decide the pass. Allocations and merges go to the MSHR file this cycle.
+// check line hazards, the replay queue, the MSHR file and the host window,
+// choose a victim and decide the pass. Allocations and merges go to the MSHR
+// file this cycle. A stale or mismatched line is replaced in its own way.
 module rl_l2_pipe_decide
   import rl_pkg::*;
   import rl_l2_pipe_pkg::*;
@@ -10,46 +11,54 @@ module rl_l2_pipe_decide
 ) (
     // Clock and reset serve the checks only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     /* verilator lint_on UNUSEDSIGNAL */
     // P2 registers
-    input  l2_issue_t                  i_p2,
-    input  l2_way_t                    i_p2_ways             [L2_WAYS],
-    input  logic       [  L2_WAYS-1:0] i_p2_tag_match,
-    input  logic       [   PLRU_W-1:0] i_p2_lru,
-    input  logic                       i_p2_cam_hit,
-    input  logic       [  N_OLDER-1:0] i_p2_same_set,
-    input  logic       [  N_OLDER-1:0] i_p2_same_line,
+    input  l2_issue_t                    i_p2,
+    input  l2_way_t                      i_p2_ways             [L2_WAYS],
+    input  logic       [    L2_WAYS-1:0] i_p2_tag_match,
+    input  logic       [     PLRU_W-1:0] i_p2_lru,
+    input  logic                         i_p2_cam_hit,
+    input  logic                         i_p2_window,
+    input  logic       [    N_OLDER-1:0] i_p2_same_set,
+    input  logic       [    N_OLDER-1:0] i_p2_same_line,
     // Passes ahead, of which only the line, kind and state writes are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  l2_pass_t                   i_p3,
-    input  l2_pass_t                   i_p4,
-    input  l2_pass_t                   i_p5,
+    input  l2_pass_t                     i_p3,
+    input  l2_pass_t                     i_p4,
+    input  l2_pass_t                     i_p5,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  l2_way_t                    i_p5_state,
-    input  l2_tag_wr_t                 i_p6,
+    input  l2_way_t                      i_p5_state,
+    input  l2_tag_wr_t                   i_p6,
     // MSHR file
-    input  logic                       i_lookup_mshr_hit,
-    input  logic       [L2_MSHR_W-1:0] i_lookup_mshr_idx,
-    input  logic       [ N_SECTOR-1:0] i_lookup_mshr_sectors,
-    input  logic                       i_lookup_mshr_merge_ok,
-    input  logic                       i_lookup_wb_hit,
-    input  logic       [  L2_WB_W-1:0] i_lookup_wb_idx,
-    input  logic       [  L2_WAYS-1:0] i_lookup_held_ways,
-    input  logic                       i_mshr_free,
-    input  logic       [L2_MSHR_W-1:0] i_mshr_free_idx,
-    input  logic                       i_wb_free,
-    input  logic       [  L2_WB_W-1:0] i_wb_free_idx,
-    input  logic                       i_mshr_installed,
-    output logic                       o_alloc_valid,
-    output l2_alloc_t                  o_alloc,
-    output logic                       o_merge_valid,
-    output logic       [L2_MSHR_W-1:0] o_merge_idx,
-    output logic       [ N_SECTOR-1:0] o_merge_sectors,
-    output logic                       o_mshr_release,
+    input  logic                         i_lookup_mshr_hit,
+    input  logic       [  L2_MSHR_W-1:0] i_lookup_mshr_idx,
+    input  logic       [   N_SECTOR-1:0] i_lookup_mshr_sectors,
+    input  logic                         i_lookup_mshr_merge_ok,
+    input  logic                         i_lookup_wb_hit,
+    input  logic       [    L2_WB_W-1:0] i_lookup_wb_idx,
+    input  logic       [    L2_WAYS-1:0] i_lookup_held_ways,
+    input  logic                         i_mshr_free,
+    input  logic       [  L2_MSHR_W-1:0] i_mshr_free_idx,
+    input  logic                         i_wb_free,
+    input  logic       [    L2_WB_W-1:0] i_wb_free_idx,
+    input  logic                         i_mshr_installed,
+    input  logic                         i_lookup_mshr_window,
+    input  logic       [   L2_GEN_W-1:0] i_lookup_mshr_gen,
+    // Generation, window hold and write-through room
+    input  logic       [   L2_GEN_W-1:0] i_gen,
+    input  logic                         i_window_hold,
+    input  logic       [L2_WT_CNT_W-1:0] i_wt_free,
+    input  logic                         i_wt_lookup_hit,
+    output logic                         o_alloc_valid,
+    output l2_alloc_t                    o_alloc,
+    output logic                         o_merge_valid,
+    output logic       [  L2_MSHR_W-1:0] o_merge_idx,
+    output logic       [   N_SECTOR-1:0] o_merge_sectors,
+    output logic                         o_mshr_release,
     // Decided pass, to P3
-    output l2_pass_t                   o_pass
+    output l2_pass_t                     o_pass
 );
 
   l2_way_t                p2_ways      [L2_WAYS];
@@ -64,22 +73,24 @@ module rl_l2_pipe_decide
     rec[OLD_P6]       = i_p6;
     rec[OLD_P5].valid = i_p5.valid && i_p5.tw_valid;
     rec[OLD_P5].set   = l2_set_of(i_p5.desc.hdr.laddr);
-    rec[OLD_P5].way   = i_p5.way;
+    rec[OLD_P5].ways  = tw_ways_of(i_p5);
     rec[OLD_P5].state = i_p5_state;
     rec[OLD_P4].valid = i_p4.valid && i_p4.tw_valid;
     rec[OLD_P4].set   = l2_set_of(i_p4.desc.hdr.laddr);
-    rec[OLD_P4].way   = i_p4.way;
+    rec[OLD_P4].ways  = tw_ways_of(i_p4);
     rec[OLD_P4].state = i_p4.tw_state;
     rec[OLD_P3].valid = i_p3.valid && i_p3.tw_valid;
     rec[OLD_P3].set   = l2_set_of(i_p3.desc.hdr.laddr);
-    rec[OLD_P3].way   = i_p3.way;
+    rec[OLD_P3].ways  = tw_ways_of(i_p3);
     rec[OLD_P3].state = i_p3.tw_state;
     p2_ways           = i_p2_ways;
     p2_tag_match      = i_p2_tag_match;
     for (int unsigned stage = 0; stage < N_OLDER; stage++) begin
-      if (rec[stage].valid && i_p2_same_set[stage]) begin
-        p2_ways[rec[stage].way]      = rec[stage].state;
-        p2_tag_match[rec[stage].way] = i_p2_same_line[stage];
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        if (rec[stage].valid && i_p2_same_set[stage] && rec[stage].ways[way]) begin
+          p2_ways[way]      = rec[stage].state;
+          p2_tag_match[way] = i_p2_same_line[stage];
+        end
       end
     end
     p2_lru = i_p2_lru;
@@ -126,12 +137,31 @@ module rl_l2_pipe_decide
     logic                    victim_read_clash;
     l2_way_t                 new_line;
     logic     [N_SECTOR-1:0] ok;
+    logic                    win;
+    logic     [ L2_WAYS-1:0] way_stale;
+    logic     [ L2_WAYS-1:0] way_served;
+    logic     [ L2_WAYS-1:0] way_other;
+    logic     [ L2_WAYS-1:0] replace_vec;
+    logic                    replace;
+    logic     [ L2_WAYS-1:0] scrub_clear;
+    logic     [         1:0] wt_inflight;
+    logic                    wt_room;
+    logic                    fetch_needed;
+    logic                    win_block;
+    logic                    mshr_kind_ok;
 
     older[0]   = i_p3;
     older[1]   = i_p4;
     older[2]   = i_p5;
     older_line = {i_p2_same_line[OLD_P5], i_p2_same_line[OLD_P4], i_p2_same_line[OLD_P3]};
     older_set  = {i_p2_same_set[OLD_P5], i_p2_same_set[OLD_P4], i_p2_same_set[OLD_P3]};
+
+    // Scrub and acknowledgment passes carry no line of their own
+    for (int unsigned stage = 0; stage < 3; stage++) begin
+      if ((older[stage].act == ACT_SCRUB) || (older[stage].act == ACT_ACK)) begin
+        older_line[stage] = 1'b0;
+      end
+    end
 
     laddr    = i_p2.desc.hdr.laddr;
     sectors  = i_p2.desc.hdr.sectors;
@@ -143,12 +173,38 @@ module rl_l2_pipe_decide
       any_valid[way] = p2_ways[way].valid != '0;
       any_dirty[way] = p2_ways[way].dirty != '0;
     end
-    present_vec   = p2_tag_match & any_valid;
-    present       = present_vec != '0;
-    hit_way       = first_way(present_vec);
-    hit_state     = p2_ways[hit_way];
-    missing       = present ? (sectors & ~hit_state.full) : sectors;
+
+    // A window line of another generation is stale unless this load or atomic
+    // waited on the fetch that brought it in and finds all its sectors. A line
+    // of the other kind (window or not) is replaced as well.
+    win = i_p2_window;
+    for (int unsigned way = 0; way < L2_WAYS; way++) begin
+      way_stale[way] = p2_ways[way].window && (p2_ways[way].gen != i_gen);
+      way_served[way] = i_p2.desc.served && !is_store && (p2_ways[way].gen == i_p2.desc.served_gen)
+                        && ((sectors & ~p2_ways[way].full) == '0);
+      way_other[way] = p2_ways[way].window != win;
+    end
+    scrub_clear = any_valid & way_stale & ~i_lookup_held_ways;
+    present_vec = p2_tag_match & any_valid;
+    replace_vec = present_vec & (way_other | (way_stale & ~way_served));
+    replace = replace_vec != '0;
+    present = (present_vec != '0) && !replace;
+    hit_way = first_way(present_vec);
+    hit_state = p2_ways[hit_way];
+    missing = present ? (sectors & ~hit_state.full) : sectors;
     merge_sectors = missing & ~i_lookup_mshr_sectors;
+
+    // Write-through entries: the room left after the passes that will push
+    wt_inflight = 2'(i_p3.valid && i_p3.wt) + 2'(i_p4.valid && i_p4.wt) + 2'(i_p5.valid && i_p5.wt);
+    wt_room = i_wt_free > L2_WT_CNT_W'(wt_inflight);
+
+    // New window traffic waits while the window is held. A window fetch also
+    // waits for a write-through of its line, so it cannot read the host ahead
+    // of it, and a window store or atomic needs a write-through entry.
+    fetch_needed = (is_load || is_atomic) && !(present && (missing == '0));
+    win_block     = win && ((((is_store || is_atomic) && (i_window_hold || !wt_room)))
+                            || (fetch_needed && (i_window_hold || i_wt_lookup_hit)));
+    mshr_kind_ok = (i_lookup_mshr_window == win) && (!win || (i_lookup_mshr_gen == i_gen));
 
     // Atomics on our word ahead of us. The one in P3 hands its result over
     // at P4. One in P4 is harmless only behind that hand-over, since our P3
@@ -196,7 +252,9 @@ module rl_l2_pipe_decide
     cand       = ~(in_use | i_lookup_held_ways);
     clean_cand = cand & ~any_dirty;
     pick_from  = (is_store && (clean_cand != '0)) ? clean_cand : cand;
-    if ((cand & ~any_valid) != '0) begin
+    if (replace) begin
+      victim = hit_way;
+    end else if ((cand & ~any_valid) != '0) begin
       victim = first_way(cand & ~any_valid);
     end else begin
       victim = plru_pick(p2_lru, pick_from);
@@ -209,6 +267,8 @@ module rl_l2_pipe_decide
 
     new_line             = '0;
     new_line.tag         = l2_tag_of(laddr);
+    new_line.window      = win;
+    new_line.gen         = i_gen;
     ok                   = i_p2.fill_sectors & ~i_p2.fill_err;
 
     decide               = '0;
@@ -224,6 +284,8 @@ module rl_l2_pipe_decide
     o_alloc_valid        = 1'b0;
     o_alloc              = '0;
     o_alloc.laddr        = laddr;
+    o_alloc.window       = win;
+    o_alloc.gen          = i_gen;
     o_merge_valid        = 1'b0;
     o_merge_idx          = i_lookup_mshr_idx;
     o_merge_sectors      = merge_sectors;
@@ -246,6 +308,15 @@ module rl_l2_pipe_decide
       decide.tw_state.valid = p2_ways[i_p2.fill_way].valid | ok;
       decide.tw_state.full  = p2_ways[i_p2.fill_way].full | ok;
       decide.fill_err       = i_p2.fill_err;
+    end else if (i_p2.scrub) begin
+      // Clear the stale window lines of the set that no MSHR holds
+      decide.act        = ACT_SCRUB;
+      decide.tw_valid   = scrub_clear != '0;
+      decide.scrub_ways = scrub_clear;
+    end else if (i_p2.ack) begin
+      // Response of a finished write-through, presented at P4
+      decide.act   = ACT_ACK;
+      decide.beats = 2'd1;
     end else if (i_p2.qerr || !(is_load || is_store || is_atomic)) begin
       // Read error on a sector we waited for
       decide.act   = ACT_RSP_ERR;
@@ -258,14 +329,21 @@ module rl_l2_pipe_decide
       decide.wait_kind = WAIT_WB;
       decide.wait_idx  = WAIT_IDX_W'(i_lookup_wb_idx);
     end else if (i_lookup_mshr_hit && !i_mshr_installed) begin
-      decide.wait_kind = WAIT_MSHR;
-      decide.wait_idx  = WAIT_IDX_W'(i_lookup_mshr_idx);
-      if ((is_load || is_atomic) && i_lookup_mshr_merge_ok && (merge_sectors != '0)) begin
+      // Only a fetch of this generation serves a window request once
+      decide.wait_kind       = WAIT_MSHR;
+      decide.wait_idx        = WAIT_IDX_W'(i_lookup_mshr_idx);
+      decide.desc.served     = win && mshr_kind_ok;
+      decide.desc.served_gen = i_lookup_mshr_gen;
+      if ((is_load || is_atomic) && i_lookup_mshr_merge_ok && (merge_sectors != '0) && mshr_kind_ok
+          && !(win && (i_window_hold || i_wt_lookup_hit))) begin
         decide.act    = ACT_MERGE;
         o_merge_valid = 1'b1;
       end else begin
         decide.act = ACT_REPLAY;
       end
+    end else if (win_block) begin
+      decide.act       = ACT_REPLAY;
+      decide.wait_kind = WAIT_NONE;
     end else if (present && is_atomic && (missing == '0)) begin
       // Atomic on a full sector, read at P3 unless its old word is forwarded
       decide.act            = ACT_ATOMIC;
@@ -313,6 +391,10 @@ module rl_l2_pipe_decide
         o_alloc.way      = hit_way;
         o_alloc.sectors  = span_of(missing);
       end
+    end else if (replace && !cand[hit_way]) begin
+      // The line to replace is still in use by a pass ahead or held
+      decide.act       = ACT_REPLAY;
+      decide.wait_kind = in_use[hit_way] ? WAIT_NONE : WAIT_RESOURCE;
     end else if (cand == '0) begin
       // No victim; ways in use by the passes ahead free up within cycles
       decide.act       = ACT_REPLAY;
@@ -387,10 +469,25 @@ module rl_l2_pipe_decide
       o_alloc.wb      = victim_dirty;
     end
 
+    // Window lines are never dirty. Their stores and atomics answer only once
+    // written through, so they present nothing at P4 and give back the beat.
+    decide.window = i_p2.valid && win && !i_p2.fill && !i_p2.scrub && !i_p2.ack;
+    if (decide.window) begin
+      decide.tw_state.dirty = '0;
+      if ((decide.act == ACT_STORE) || (decide.act == ACT_ATOMIC)) begin
+        decide.wt    = 1'b1;
+        decide.beats = '0;
+      end
+      if (decide.act == ACT_MISS) begin
+        decide.desc.served     = 1'b1;
+        decide.desc.served_gen = i_gen;
+      end
+    end
+
     decide.credit_ret = i_p2.resv.beats - decide.beats;
 
     // The first request past the line hazards releases an installed MSHR
-    mshr_release = i_p2.valid && !i_p2.fill && i_mshr_installed
+    mshr_release = i_p2.valid && !i_p2.fill && !i_p2.scrub && !i_p2.ack && i_mshr_installed
                    && ((decide.act == ACT_RSP_ERR) || !line_wait);
   end
 
@@ -452,6 +549,29 @@ module rl_l2_pipe_decide
       p2_tag_match & p2_present_ways()
   ))
   else $error("rl_l2_pipe_decide: line present in two ways");
+
+  a_wt_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide.valid && decide.wt |-> i_wt_free > (L2_WT_CNT_W'(i_p3.valid && i_p3.wt)
+                                               + L2_WT_CNT_W'(i_p4.valid && i_p4.wt)
+                                               + L2_WT_CNT_W'(i_p5.valid && i_p5.wt)))
+  else $error("rl_l2_pipe_decide: write-through without a free entry");
+
+  a_scrub_skips_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide.valid && (decide.act == ACT_SCRUB) |-> ((decide.scrub_ways & i_lookup_held_ways) == '0))
+  else $error("rl_l2_pipe_decide: scrub pass clears a held way");
+
+  a_window_never_dirty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide.valid && decide.tw_valid && decide.tw_state.window |-> (decide.tw_state.dirty == '0))
+  else $error("rl_l2_pipe_decide: window line written dirty");
+
+  a_hold_no_new_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_window_hold && decide.window |-> !(o_merge_valid || decide.wt
+                                         || (o_alloc_valid && (o_alloc.sectors != '0))))
+  else $error("rl_l2_pipe_decide: new window traffic decided while the window is held");
 
   function automatic logic [L2_WAYS-1:0] p2_present_ways();
     logic [L2_WAYS-1:0] ways;

@@ -1,7 +1,8 @@
 // Front of the L2 bank pipeline (P0 and P1). P0 keeps the response credits of
-// every tile, picks a fill, else a replay, else a crossbar request, and
-// reserves its response beats and array slots. P1 compares the tag row read
-// for it and flags the older passes that share its set or its line.
+// every tile, picks a fill, a write-through acknowledgment, a scrub pass, a
+// replay or a crossbar request, and reserves its response beats and array
+// slots. P1 compares the tag row read for it, decodes the host window and
+// flags the older passes that share its set or its line.
 module rl_l2_pipe_front
   import rl_pkg::*;
   import rl_l2_pipe_pkg::*;
@@ -29,6 +30,13 @@ module rl_l2_pipe_front
     input  logic                      i_input_valid,
     input  l2_desc_t                  i_input_desc,
     output logic                      o_input_take,
+    input  logic                      i_ack_valid,
+    input  logic      [     CU_W-1:0] i_ack_dst,
+    // Sweeps of the scrubber
+    input  logic                      i_sweep_start,
+    input  logic                      i_scrub_urgent,
+    output logic                      o_sweep_active,
+    output logic                      o_sweep_done,
     // Slots held by the passes ahead
     output logic      [ N_SECTOR-1:0] o_busy_cols,
     output logic                      o_busy_bv,
@@ -48,11 +56,16 @@ module rl_l2_pipe_front
     output l2_way_t                   o_p1_ways      [L2_WAYS],
     output logic      [  L2_WAYS-1:0] o_p1_tag_match,
     output logic      [  N_OLDER-1:0] o_p1_same_set,
-    output logic      [  N_OLDER-1:0] o_p1_same_line
+    output logic      [  N_OLDER-1:0] o_p1_same_line,
+    // Host window decode at P1
+    input  logic      [  LADDR_W-1:0] i_window_base,
+    input  logic      [  LADDR_W-1:0] i_window_limit,
+    input  logic                      i_window_enable,
+    output logic                      o_p1_window
 );
 
   // Credits toward each tile's response queue
-  logic      [XRSP_CNT_W-1:0] credit_r     [   N_CU];
+  logic      [XRSP_CNT_W-1:0] credit_r        [   N_CU];
   logic      [      N_CU-1:0] credit_one;
   logic      [      N_CU-1:0] credit_two;
 
@@ -67,10 +80,20 @@ module rl_l2_pipe_front
   logic                       fill_go;
   logic                       replay_go;
   logic                       input_go;
+  logic                       ack_busy;
+  logic                       ack_go;
+  logic                       scrub_want;
+  logic                       scrub_urgent_go;
+  logic                       scrub_idle_go;
   l2_issue_t                  issue;
 
+  // Scrubber
+  logic                       sweep_active_r;
+  logic                       sweep_issued_r;
+  logic      [  L2_SET_W-1:0] scrub_set_r;
+
   // P1
-  l2_way_t                    p1_ways      [L2_WAYS];
+  l2_way_t                    p1_ways         [L2_WAYS];
   logic      [   L2_WAYS-1:0] p1_tag_match;
   logic      [   N_OLDER-1:0] p1_same_set;
   logic      [   N_OLDER-1:0] p1_same_line;
@@ -150,14 +173,29 @@ module rl_l2_pipe_front
                      || (i_p3.valid && (i_p3.act == ACT_FILL))
                      || (i_p4.valid && (i_p4.act == ACT_FILL));
 
+  // One acknowledgment pass at a time, because P4 answers from the head of
+  // the write-through unit and takes it there
+  assign ack_busy = i_p1.ack || i_p2.ack || (i_p3.valid && (i_p3.act == ACT_ACK))
+                    || (i_p4.valid && (i_p4.act == ACT_ACK));
+
+  assign scrub_want = sweep_active_r && !sweep_issued_r;
+
+  // Fills, then acknowledgments, then an urgent scrubber, then replays, then
+  // crossbar requests. A scrubber that is not urgent takes what is left.
   always_comb begin
     logic in_credit;
     in_credit = (in_resv.beats == 2'd2) ? credit_two[i_input_desc.src] : credit_one[i_input_desc.src];
     fill_go = i_init_done && i_fill_valid && !fill_busy && slot_free(
         fill_resv.rd_cols, fill_resv.rd_bv, fill_resv.beats, busy_cols, busy_bv, busy_rsp);
-    replay_go = i_init_done && !fill_go && i_replay_valid;
-    input_go = i_init_done && !fill_go && !replay_go && i_input_valid && in_credit &&
-        slot_free(in_resv.rd_cols, in_resv.rd_bv, in_resv.beats, busy_cols, busy_bv, busy_rsp);
+    ack_go = i_init_done && !fill_go && i_ack_valid && !ack_busy && credit_one[i_ack_dst]
+             && !busy_rsp;
+    scrub_urgent_go = i_init_done && !fill_go && !ack_go && scrub_want && i_scrub_urgent;
+    replay_go = i_init_done && !fill_go && !ack_go && !scrub_urgent_go && i_replay_valid;
+    input_go = i_init_done && !fill_go && !ack_go && !scrub_urgent_go && !replay_go
+               && i_input_valid && in_credit && slot_free(
+        in_resv.rd_cols, in_resv.rd_bv, in_resv.beats, busy_cols, busy_bv, busy_rsp);
+    scrub_idle_go = i_init_done && !fill_go && !ack_go && !scrub_urgent_go && !replay_go
+                    && !input_go && scrub_want;
   end
 
   assign o_replay_take = replay_go;
@@ -165,7 +203,7 @@ module rl_l2_pipe_front
 
   always_comb begin
     issue       = '0;
-    issue.valid = fill_go || replay_go || input_go;
+    issue.valid = fill_go || ack_go || scrub_urgent_go || replay_go || input_go || scrub_idle_go;
     if (fill_go) begin
       issue.fill             = 1'b1;
       issue.desc.hdr.op      = OP_LOAD;
@@ -176,6 +214,13 @@ module rl_l2_pipe_front
       issue.fill_sectors     = i_fill.sectors;
       issue.fill_err         = i_fill.err;
       issue.resv             = fill_resv;
+    end else if (ack_go) begin
+      issue.ack        = 1'b1;
+      issue.desc.src   = i_ack_dst;
+      issue.resv.beats = 2'd1;
+    end else if (scrub_urgent_go || scrub_idle_go) begin
+      issue.scrub          = 1'b1;
+      issue.desc.hdr.laddr = LADDR_W'(scrub_set_r) << BANK_W;
     end else if (replay_go) begin
       issue.queued = 1'b1;
       issue.qidx   = i_replay_idx;
@@ -192,12 +237,46 @@ module rl_l2_pipe_front
     end
   end
 
+  // Scrubber: one pass per set, sets in order. The sweep ends once the pass
+  // of the last set has written its tags.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_active_r <= 1'b0;
+      sweep_issued_r <= 1'b0;
+      scrub_set_r    <= '0;
+    end else if (i_sweep_start) begin
+      sweep_active_r <= 1'b1;
+      sweep_issued_r <= 1'b0;
+      scrub_set_r    <= '0;
+    end else begin
+      if (scrub_urgent_go || scrub_idle_go) begin
+        scrub_set_r <= scrub_set_r + 1'b1;
+        if (scrub_set_r == L2_SET_W'(L2_SETS - 1)) begin
+          sweep_issued_r <= 1'b1;
+        end
+      end
+      if (o_sweep_done) begin
+        sweep_active_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_sweep_active = sweep_active_r;
+  assign o_sweep_done   = sweep_active_r && sweep_issued_r && i_p5.valid && (i_p5.act == ACT_SCRUB)
+                          && (l2_set_of(
+      i_p5.desc.hdr.laddr
+  ) == L2_SET_W'(L2_SETS - 1));
+
+  // P1: tag compare and window decode
   always_comb begin
     for (int unsigned way = 0; way < L2_WAYS; way++) begin
       p1_ways[way]      = i_tag_row[way*WAY_STATE_W+:WAY_STATE_W];
       p1_tag_match[way] = p1_ways[way].tag == l2_tag_of(i_p1.desc.hdr.laddr);
     end
   end
+
+  assign o_p1_window = i_window_enable && (i_p1.desc.hdr.laddr >= i_window_base)
+                       && (i_p1.desc.hdr.laddr <= i_window_limit);
 
   // Which older passes share the set or the line when this one reaches P2
   always_comb begin
@@ -237,6 +316,16 @@ module rl_l2_pipe_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue.valid && !issue.fill |-> credit_r[issue.desc.src] >= XRSP_CNT_W'(issue.resv.beats))
   else $error("rl_l2_pipe_front: request issued without response credits");
+
+  a_one_pass_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {fill_go, ack_go, scrub_urgent_go, replay_go, input_go, scrub_idle_go}
+  ))
+  else $error("rl_l2_pipe_front: two passes issued in one cycle");
+
+  a_ack_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_go |-> credit_r[i_ack_dst] != '0)
+  else $error("rl_l2_pipe_front: acknowledgment issued without a response credit");
 
   a_no_issue_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !issue.valid)

@@ -106,6 +106,12 @@ module rl_l2_pipe_input
   assign o_cand.pidx   = pl_idx;
   assign o_cand.word   = word;
 
+  // A new request has waited on no fetch
+  always_comb begin
+    o_cand.served     = 1'b0;
+    o_cand.served_gen = '0;
+  end
+
   // Word index of an atomic, from the byte lanes of its sector
   always_comb begin
     logic [SECTOR_BE_W-1:0] lanes;

@@ -38,11 +38,16 @@ package rl_l2_pipe_pkg;
 
   // A request as the pipeline and the replay queue keep it. The word is the
   // 4-byte index of an atomic's word in its sector, taken from its byte mask.
+  // A load or atomic that waits on a window fetch of the current generation
+  // records that generation in served_gen, so it is served once from the fill
+  // even if the generation advances before it replays.
   typedef struct packed {
     xreq_hdr_t               hdr;
     logic [CU_W-1:0]         src;
     logic [L2_PAYLOAD_W-1:0] pidx;
     logic [WORD_IDX_W-1:0]   word;
+    logic                    served;
+    logic [L2_GEN_W-1:0]     served_gen;
   } l2_desc_t;
 
   typedef enum logic [1:0] {
@@ -62,7 +67,9 @@ package rl_l2_pipe_pkg;
     ACT_STORE,
     ACT_MISS,
     ACT_MERGE,
-    ACT_ATOMIC
+    ACT_ATOMIC,
+    ACT_SCRUB,
+    ACT_ACK
   } l2_act_e;
 
   // Array slots and response beats a pass reserves when it is issued
@@ -79,6 +86,8 @@ package rl_l2_pipe_pkg;
   typedef struct packed {
     logic                 valid;
     logic                 fill;
+    logic                 scrub;
+    logic                 ack;
     logic                 queued;
     logic [RQ_IDX_W-1:0]  qidx;
     logic                 qerr;
@@ -123,15 +132,26 @@ package rl_l2_pipe_pkg;
     logic [WAIT_IDX_W-1:0] wait_idx;
     logic [L2_MSHR_W-1:0]  mshr;
     logic [N_SECTOR-1:0]   fill_err;
+    logic                  window;
+    logic                  wt;
+    logic [L2_WAYS-1:0]    scrub_ways;
   } l2_pass_t;
 
-  // Tag state write, kept one cycle past P5 for the P2 bypass
+  // Tag state write, kept one cycle past P5 for the P2 bypass. A scrub pass
+  // clears several ways of its set at once.
   typedef struct packed {
     logic                valid;
     logic [L2_SET_W-1:0] set;
-    logic [L2_WAY_W-1:0] way;
+    logic [L2_WAYS-1:0]  ways;
     l2_way_t             state;
   } l2_tag_wr_t;
+
+  // Ways a pass writes in the tag array
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [L2_WAYS-1:0] tw_ways_of(input l2_pass_t pass);
+    return (pass.act == ACT_SCRUB) ? pass.scrub_ways : (L2_WAYS'(1) << pass.way);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lowest to highest set sector, inclusive
   function automatic logic [N_SECTOR-1:0] span_of(input logic [N_SECTOR-1:0] sectors);

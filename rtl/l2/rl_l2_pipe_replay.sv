@@ -58,6 +58,8 @@ module rl_l2_pipe_replay
     logic                  pred_valid;
     logic [RQ_IDX_W-1:0]   pred;
     logic                  tail;
+    logic                  served;
+    logic [L2_GEN_W-1:0]   served_gen;
   } entry_t;
 
   // Descriptor fields other than the line address
@@ -211,7 +213,12 @@ module rl_l2_pipe_replay
     o_pick_valid = found || (eligible != '0);
   end
 
-  assign o_pick_desc = desc_of(laddr_r[o_pick_idx], info_r[o_pick_idx]);
+  always_comb begin
+    o_pick_desc            = desc_of(laddr_r[o_pick_idx], info_r[o_pick_idx]);
+    o_pick_desc.served     = entry_r[o_pick_idx].served;
+    o_pick_desc.served_gen = entry_r[o_pick_idx].served_gen;
+  end
+
   assign o_pick_err    = entry_r[o_pick_idx].err;
   assign o_pick_follow = follow[o_pick_idx];
 
@@ -258,10 +265,12 @@ module rl_l2_pipe_replay
         if (i_upd_done) begin
           entry_nxt[idx] = '0;
         end else begin
-          entry_nxt[idx].issued    = 1'b0;
-          entry_nxt[idx].wait_kind = upd_woken ? WAIT_NONE : i_upd_wait;
-          entry_nxt[idx].wait_idx  = i_upd_wait_idx;
-          entry_nxt[idx].err       = upd_err;
+          entry_nxt[idx].issued     = 1'b0;
+          entry_nxt[idx].wait_kind  = upd_woken ? WAIT_NONE : i_upd_wait;
+          entry_nxt[idx].wait_idx   = i_upd_wait_idx;
+          entry_nxt[idx].err        = upd_err;
+          entry_nxt[idx].served     = i_upd_desc.served;
+          entry_nxt[idx].served_gen = i_upd_desc.served_gen;
         end
       end
 
@@ -278,6 +287,8 @@ module rl_l2_pipe_replay
         entry_nxt[idx].pred_valid = chain_hit != '0;
         entry_nxt[idx].pred       = chain_idx;
         entry_nxt[idx].tail       = 1'b1;
+        entry_nxt[idx].served     = i_upd_desc.served;
+        entry_nxt[idx].served_gen = i_upd_desc.served_gen;
       end
     end
   end
@@ -323,6 +334,8 @@ module rl_l2_pipe_replay
     return (op == OP_LOAD) || (op == OP_ATOMIC);
   endfunction
 
+  // Served state is kept with the entry, not in its descriptor fields
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic info_t info_of(input l2_desc_t full);
     info_t info;
     info.id      = full.hdr.id;
@@ -337,6 +350,7 @@ module rl_l2_pipe_replay
     info.word    = full.word;
     return info;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic l2_desc_t desc_of(input logic [LADDR_W-1:0] laddr, input info_t info);
     l2_desc_t full;
@@ -351,6 +365,8 @@ module rl_l2_pipe_replay
     full.src         = info.src;
     full.pidx        = info.pidx;
     full.word        = info.word;
+    full.served      = 1'b0;
+    full.served_gen  = '0;
     return full;
   endfunction
 

@@ -111,6 +111,7 @@ class Port:
         self.occupancy = [0] * N_CU
         self.credit_due = [[] for _ in range(N_CU)]
         self.cap = None
+        self.sending = False
 
     def signal(self, name):
         return getattr(self.bench.dut, f"bank{self.index}_{name}")
@@ -127,6 +128,7 @@ class Port:
             free = self.cap is None or len(self.outstanding) < self.cap
             if current is None and free and self.queue and self.room[self.queue[0]["src"]]:
                 current = self.queue.pop(0)
+                self.sending = True
                 current["warp"], current["tag"] = bench.new_id()
                 beats = bench.beats_of(current)
             if current is not None:
@@ -145,6 +147,7 @@ class Port:
                 if not beats:
                     bench.accept(self, current)
                     current = None
+                    self.sending = False
 
     def sample(self):
         """Settled outputs of this cycle; returns the credit pulses for the next one."""
@@ -178,7 +181,12 @@ class Port:
         assert rsp["op"] == req["op"], f"op {rsp['op']} for {req}"
         assert rsp["dst"] == req["src"], "response to the wrong tile"
         assert rsp["err"] == int(expect["err"]), f"err {rsp['err']} for {req} at line {req['laddr']:#x}"
-        if req["op"] == OP_ATOMIC and not expect["err"]:
+        if expect.get("window") and req["op"] != OP_LOAD:
+            # A window store or atomic answers only after its write response
+            bench.wt_answered[self.index] += 1
+            assert bench.wt_answered[self.index] <= bench.host_b[self.index], \
+                f"bank {self.index}: window {req['op']} answered before its write response"
+        if req["op"] == OP_ATOMIC and (not expect["err"] or "old" in expect):
             assert rsp["half"] == req["sector"] // 2, f"half {rsp['half']} for {req}"
             assert rsp["last"] == 1, "atomic response without last"
             size = 8 if req["asize"] else 4
@@ -241,15 +249,24 @@ class Bench:
 
         # Host memory behind each bank's host port; a line only ever goes to its own bank
         self.hosts = []
+        self.host_latency = 0
+        self.host_err_lines = set()
         host_init = bytes(random.getrandbits(8) for _ in range(RAM_SIZE))
         for bank in range(N_BANKS):
             host = AxiRam(AxiBus.from_prefix(dut, f"host{bank}"), dut.clk, dut.rst_n,
                           reset_active_level=False, size=RAM_SIZE)
             for interface in (host.read_if, host.write_if):
-                interface.log.setLevel(logging.WARNING)
+                interface.log.setLevel(logging.ERROR)
             host.write(0, host_init)
+            self.hook_host(host)
             self.hosts.append(host)
-        self.host_mem = bytearray(host_init)
+        self.window = None
+        self.gen = 0
+        self.host_reads = []
+        self.host_b = [0] * N_BANKS
+        self.wt_answered = [0] * N_BANKS
+        self.wt_err_events = []
+        self.sweep_done = [0] * N_BANKS
         self.ports = [Port(self, index) for index in range(N_BANKS)]
         self.next_id = 0
         self.credit_delay = (1, 4)
@@ -271,6 +288,65 @@ class Bench:
         self.fetches = {}
         self.atomic_cycles = [[] for _ in range(N_BANKS)]
         self.forwards = [0] * N_BANKS
+
+    def hook_host(self, host):
+        plain_read = host.read_if._read
+        plain_write = host.write_if._write
+
+        async def read(address, length):
+            if self.host_latency and address % LINE == 0:
+                await ClockCycles(self.dut.clk, self.host_latency)
+            return await plain_read(address, length)
+
+        async def write(address, data):
+            if address // LINE in self.host_err_lines:
+                raise IOError("injected write error")
+            await plain_write(address, data)
+
+        host.read_if._read = read
+        host.write_if._write = write
+
+    # Host window and generation
+    def is_window(self, laddr):
+        return self.window is not None and self.window[0] <= laddr <= self.window[1]
+
+    def host_line(self, laddr):
+        return bytes(self.hosts[bank_of(laddr)].read(laddr * LINE, LINE))
+
+    def set_window(self, base, limit):
+        """Open the window; the model takes the host's copy of its lines."""
+        self.window = (base, limit)
+        self.dut.win_base.value = base
+        self.dut.win_limit.value = limit
+        self.dut.win_enable.value = 1
+        for laddr in range(base, limit + 1):
+            if bank_of(laddr) < N_BANKS and laddr * LINE < RAM_SIZE:
+                self.mem[laddr * LINE:(laddr + 1) * LINE] = self.host_line(laddr)
+
+    def host_write(self, laddr, offset, data):
+        """A write of the host itself, behind the L2."""
+        self.hosts[bank_of(laddr)].write(laddr * LINE + offset, data)
+        self.mem[laddr * LINE + offset:laddr * LINE + offset + len(data)] = data
+
+    async def advance(self):
+        self.gen = (self.gen + 1) % 16
+        self.dut.gen.value = self.gen
+        await RisingEdge(self.dut.clk)
+
+    async def sweep(self, urgent=False, limit=5000):
+        """One sweep of both banks; returns the cycles it took."""
+        dut = self.dut
+        done = list(self.sweep_done)
+        dut.scrub_urgent.value = int(urgent)
+        dut.sweep_start.value = 1
+        await RisingEdge(dut.clk)
+        dut.sweep_start.value = 0
+        for cycles in range(limit):
+            await RisingEdge(dut.clk)
+            if all(now > before for now, before in zip(self.sweep_done, done)):
+                dut.scrub_urgent.value = 0
+                return cycles
+        assert False, "sweep never finished"
 
     async def start(self):
         dut = self.dut
@@ -379,9 +455,11 @@ class Bench:
             for byte in range(LINE):
                 if (req["mask"] >> byte) & 1:
                     self.mem[base + byte] = req["data"][byte]
+            expect["err"] = self.is_window(req["laddr"]) and req["laddr"] in self.host_err_lines
         else:
             # Atomics to one word are performed in the order the bank takes them
             expect["err"] = (req["laddr"] * 4 + req["sector"]) in self.err_sectors
+            wt_err = self.is_window(req["laddr"]) and req["laddr"] in self.host_err_lines
             if not expect["err"]:
                 size = 8 if req["asize"] else 4
                 address = base + req["sector"] * SECTOR + 4 * req["word"]
@@ -389,6 +467,8 @@ class Bench:
                 new = atomic_new(req["aop"], req["asize"], old, req["operand"], req["compare"])
                 self.mem[address:address + size] = new.to_bytes(size, "little")
                 expect["old"] = old
+            expect["err"] = expect["err"] or wt_err
+        expect["window"] = self.is_window(req["laddr"])
         port.outstanding[(req["warp"], req["tag"])] = expect
         self.accepted += 1
 
@@ -402,6 +482,7 @@ class Bench:
             self.cycle += 1
             credits = [port.sample() for port in self.ports]
             self.sample_axi()
+            self.sample_host()
             for index in range(N_BANKS):
                 if self.ports[index].signal("atomic_done").value == 1:
                     self.atomic_cycles[index].append(self.cycle)
@@ -446,11 +527,25 @@ class Bench:
             self.writes.append(dict(laddr=self.aw_queue.pop(0) // LINE, strb=strb,
                                     data=data.to_bytes(LINE, "little")))
 
+    def sample_host(self):
+        dut = self.dut
+        for bank in range(N_BANKS):
+            if getattr(dut, f"host{bank}_arvalid").value == 1 and getattr(dut, f"host{bank}_arready").value == 1:
+                self.host_reads.append((bank, getattr(dut, f"host{bank}_arid").value.to_unsigned(),
+                                        getattr(dut, f"host{bank}_araddr").value.to_unsigned() // LINE))
+            if getattr(dut, f"host{bank}_bvalid").value == 1 and getattr(dut, f"host{bank}_bready").value == 1:
+                self.host_b[bank] += 1
+            if getattr(dut, f"bank{bank}_wt_err_valid").value == 1:
+                self.wt_err_events.append((bank, getattr(dut, f"bank{bank}_wt_err_cause").value.to_unsigned(),
+                                           getattr(dut, f"bank{bank}_wt_err_addr").value.to_unsigned()))
+            if getattr(dut, f"bank{bank}_sweep_done").value == 1:
+                self.sweep_done[bank] += 1
+
     def lines_read(self):
         return {address // LINE for _, address, _ in self.reads}
 
     def idle(self):
-        return all(not port.queue and not port.outstanding for port in self.ports)
+        return all(not port.queue and not port.sending and not port.outstanding for port in self.ports)
 
     async def drain(self, limit=20000):
         for _ in range(limit):
@@ -1074,3 +1169,271 @@ async def test_stream(dut):
     assert min(lines_open) >= 23, f"only {lines_open} lines in flight"
     assert busy_open >= 0.85, f"R data busy {busy_open:.3f}"
     assert busy_capped >= 0.85, f"R data busy {busy_capped:.3f} with {lines_capped} lines in flight"
+
+
+# Host window, generations and scrubber
+WINDOW_TAG = 40
+
+
+def window_range(first_tag=WINDOW_TAG, tags=4):
+    return first_tag << 8, ((first_tag + tags) << 8) - 1
+
+
+def window_line(set_idx, tag_offset, bank=None):
+    bank = random.randrange(N_BANKS) if bank is None else bank
+    return laddr_of(bank, set_idx, WINDOW_TAG + tag_offset)
+
+
+def host_fetches(bench, laddr):
+    return sum(1 for _, _, address in bench.host_reads if address == laddr)
+
+
+async def settle(bench, cycles=300):
+    """Lets write-throughs reach the host after the last response."""
+    await ClockCycles(bench.dut.clk, cycles)
+
+
+@cocotb.test()
+async def test_window_fetch(dut):
+    """Window lines come from the host port with their bank's read IDs, others from DRAM."""
+    bench = Bench(dut, latency=5)
+    bench.host_latency = 20
+    await bench.start()
+    bench.set_window(*window_range())
+    lines = list({window_line(random.randrange(64), random.randrange(4)) for _ in range(24)})
+    dram_lines = [laddr_of(random.randrange(N_BANKS), random.randrange(64), random.randrange(WINDOW_TAG))
+                  for _ in range(8)]
+    for laddr in lines + dram_lines:
+        bench.load(laddr, random.randrange(1, 16))
+    await bench.drain()
+    for laddr in lines:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+    assert not set(lines) & bench.lines_read(), "window line read from DRAM"
+    for laddr in lines:
+        assert host_fetches(bench, laddr) >= 1, f"window line {laddr:#x} never fetched from the host"
+    for bank, ident, laddr in bench.host_reads:
+        assert ident >> 5 == bank and bank_of(laddr) == bank, f"host read ID {ident:#x} of bank {bank}"
+    assert not {laddr for _, _, laddr in bench.host_reads} & set(dram_lines), "DRAM line read from the host"
+
+
+@cocotb.test()
+async def test_window_write_through(dut):
+    """Window stores reach the host in order and answer after their write response."""
+    bench = Bench(dut, latency=5)
+    bench.host_latency = 10
+    await bench.start()
+    bench.set_window(*window_range())
+    lines = list({window_line(random.randrange(64), random.randrange(4)) for _ in range(12)})
+    for _ in range(60):
+        laddr = random.choice(lines)
+        if random.random() < 0.6:
+            bench.store(laddr, random.randrange(1, 16))
+        else:
+            bench.load(laddr, random.randrange(1, 16))
+    await bench.drain()
+    await settle(bench)
+    for laddr in lines:
+        base = laddr * LINE
+        assert bench.host_line(laddr) == bytes(bench.mem[base:base + LINE]), \
+            f"host copy of window line {laddr:#x} wrong"
+    assert not bench.writes, "window store written to DRAM"
+
+
+@cocotb.test()
+async def test_window_write_error(dut):
+    """An error write response comes back on the store and is reported as HOST_WRITE."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.set_window(*window_range())
+    bad = window_line(7, 1, bank=1)
+    good = window_line(8, 1, bank=1)
+    bench.host_err_lines.add(bad)
+    bench.store(good, 0x3)
+    bench.store(bad, 0x1)
+    bench.store(good, 0x4)
+    await bench.drain()
+    await settle(bench, 50)
+    assert (1, 5, bad << 7) in bench.wt_err_events, f"no HOST_WRITE event: {bench.wt_err_events}"
+    # The L2 keeps the bytes the failed store wrote
+    bench.load(bad, 0xF)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_window_atomics(dut):
+    """Window atomics return their old value once written through."""
+    bench = Bench(dut, latency=5)
+    bench.host_latency = 10
+    await bench.start()
+    bench.set_window(*window_range())
+    lines = list({window_line(random.randrange(64), random.randrange(4)) for _ in range(6)})
+    for _ in range(80):
+        laddr = random.choice(lines)
+        choice = random.random()
+        if choice < 0.5:
+            bench.random_atomic(laddr)
+        elif choice < 0.7:
+            bench.atomic(laddr, 2, 4, AOP_ADD, src=random.randrange(N_CU))
+        elif choice < 0.85:
+            bench.store(laddr, random.randrange(1, 16))
+        else:
+            bench.load(laddr, random.randrange(1, 16))
+    await bench.drain()
+    await settle(bench)
+    for laddr in lines:
+        base = laddr * LINE
+        assert bench.host_line(laddr) == bytes(bench.mem[base:base + LINE]), \
+            f"host copy of window line {laddr:#x} wrong"
+
+
+@cocotb.test()
+async def test_generation_refetch(dut):
+    """After an advance a stale line is fetched again and keeps no byte of its old copy."""
+    bench = Bench(dut)
+    bench.host_latency = 10
+    await bench.start()
+    bench.set_window(*window_range())
+    lines = [window_line(set_idx, set_idx % 4) for set_idx in range(0, 64, 5)]
+    for laddr in lines:
+        # Bytes written by a partial store, then one sector fetched
+        bench.store(laddr, 0x5, mask=(0x00FF00F0 << 0) | (0x0F0F << 64))
+        bench.load(laddr, 0x2)
+    await bench.drain()
+    await settle(bench, 100)
+    fetched = {laddr: host_fetches(bench, laddr) for laddr in lines}
+    # The host rewrites every line behind the L2
+    for laddr in lines:
+        bench.host_write(laddr, 0, bytes(random.getrandbits(8) for _ in range(LINE)))
+    await bench.advance()
+    for laddr in lines:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+    for laddr in lines:
+        assert host_fetches(bench, laddr) > fetched[laddr], f"stale line {laddr:#x} not fetched again"
+
+
+@cocotb.test()
+async def test_served_once(dut):
+    """A load waiting on a host fetch during an advance is served from it, once."""
+    bench = Bench(dut)
+    bench.host_latency = 120
+    await bench.start()
+    bench.set_window(*window_range())
+    laddr = window_line(12, 2, bank=0)
+    bench.load(laddr, 0xF)
+    bench.load(laddr, 0x3)
+    await ClockCycles(dut.clk, 30)
+    await bench.advance()
+    await bench.drain()
+    assert host_fetches(bench, laddr) == 1, "load waiting across the advance fetched again"
+    # A later load finds the line stale
+    bench.load(laddr, 0xF)
+    await bench.drain()
+    assert host_fetches(bench, laddr) == 2, "stale line served without a fetch"
+
+    # A polling loop across repeated advances always completes
+    for _ in range(6):
+        bench.load(laddr, 0xF)
+        await ClockCycles(dut.clk, 60)
+        await bench.advance()
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_window_mismatch(dut):
+    """A dirty DRAM line that falls into the window is written back, then fetched from the host."""
+    bench = Bench(dut)
+    await bench.start()
+    lines = [window_line(set_idx, 0) for set_idx in (3, 9, 27)]
+    for laddr in lines:
+        bench.store(laddr, 0x6)
+    await bench.drain()
+    dirty = {laddr: bytes(bench.mem[laddr * LINE:(laddr + 1) * LINE]) for laddr in lines}
+    bench.set_window(*window_range())
+    for laddr in lines:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+    await settle(bench, 100)
+    for laddr in lines:
+        assert bench.dram_line(laddr) == dirty[laddr], f"dirty line {laddr:#x} not written back"
+        assert host_fetches(bench, laddr) == 1, f"line {laddr:#x} not fetched from the host"
+
+    # And back: clean window lines leave without a write to the host
+    bench.dut.win_enable.value = 0
+    bench.window = None
+    for laddr in lines:
+        bench.mem[laddr * LINE:(laddr + 1) * LINE] = bench.dram_line(laddr)
+        bench.load(laddr, 0xF)
+    await bench.drain()
+    assert bench.host_b == [0] * N_BANKS, "clean window line written to the host"
+
+
+@cocotb.test()
+async def test_scrub_clears_stale(dut):
+    """A sweep clears stale window lines, so a generation value can be used again."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.set_window(*window_range())
+    lines = list({window_line(random.randrange(64), random.randrange(4)) for _ in range(40)})
+    for laddr in lines:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+    await bench.advance()
+    cycles = await bench.sweep()
+    dut._log.info("idle sweep took %d cycles", cycles)
+    # Value 0 comes back; every line cached under it must be gone
+    for laddr in lines:
+        bench.host_write(laddr, 0, bytes(random.getrandbits(8) for _ in range(LINE)))
+    bench.gen = 15
+    await bench.advance()
+    for laddr in lines:
+        bench.load(laddr, 0xF)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_scrub_urgent_busy_bank(dut):
+    """An urgent sweep finishes within a few hundred cycles while atomics keep the bank busy."""
+    bench = Bench(dut)
+    bench.credit_delay = (1, 1)
+    await bench.start()
+    hot = [line(5, 3), laddr_of(1, 6, 4)]
+    for _ in range(400):
+        for laddr in hot:
+            bench.atomic(laddr, 1, 2, AOP_ADD)
+            bench.load(laddr, 0x2)
+    await ClockCycles(dut.clk, 200)
+    cycles = await bench.sweep(urgent=True)
+    dut._log.info("urgent sweep took %d cycles", cycles)
+    assert cycles <= 300, f"urgent sweep took {cycles} cycles"
+    await bench.drain(100000)
+
+
+@cocotb.test()
+async def test_hold_drains(dut):
+    """Under hold no new window traffic starts, what was decided drains, and busy falls."""
+    bench = Bench(dut)
+    bench.host_latency = 40
+    await bench.start()
+    bench.set_window(*window_range())
+    lines = list({window_line(random.randrange(64), random.randrange(4)) for _ in range(30)})
+    for laddr in lines:
+        if random.random() < 0.5:
+            bench.store(laddr, random.randrange(1, 16))
+        else:
+            bench.load(laddr, random.randrange(1, 16))
+    await ClockCycles(dut.clk, 20)
+    dut.win_hold.value = 1
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        if dut.bank0_window_busy.value == 0 and dut.bank1_window_busy.value == 0:
+            break
+    else:
+        assert False, "window traffic never drained under hold"
+    reads, writes = len(bench.host_reads), list(bench.host_b)
+    await ClockCycles(dut.clk, 200)
+    assert len(bench.host_reads) == reads and bench.host_b == writes, "window traffic started under hold"
+    assert dut.bank0_window_busy.value == 0 and dut.bank1_window_busy.value == 0
+    dut.win_hold.value = 0
+    await bench.drain()
