@@ -24,10 +24,12 @@ Stages
 =====  =================================================================
 Stage  Work
 =====  =================================================================
-P0     Pick a fill, else a replay, else a crossbar request. Reserve its
-       response beats and array slots. Read the tag row.
+P0     Pick a fill, a write-through acknowledgment, a scrub pass, a
+       replay or a crossbar request. Reserve its response beats and
+       array slots. Read the tag row.
 P1     Compare the 16 tags. Compare the line and set with every older
-       pass and with the replay queue. Read the LRU bits.
+       pass and with the replay queue. Decode the host window. Read the
+       LRU bits.
 P2     Apply state written by older passes, check hazards and the MSHR
        file, choose a victim and decide. Allocations, merges and MSHR
        releases go to the MSHR file at the end of this cycle.
@@ -39,7 +41,8 @@ P4     Write tag state. Merge store or fill data, run the atomic ALU, send
        beat, accept a fill.
 P5     Write merged data and byte-valid bits, with an atomic's new word
        merged in. Send the second beat of a two-half load. Wake the
-       requests waiting on a fill.
+       requests waiting on a fill. Push a window store or atomic to the
+       write-through unit.
 =====  =================================================================
 
 We write tag state at P4 rather than P3, because a partial store only learns
@@ -65,9 +68,8 @@ other 44 bits. Synthesis rounds the 48 entries up to 64 and refuses an
 inferred memory of more than 4,096 bits, which one 77-bit array would exceed.
 
 A way keeps a 25-bit tag, per-sector valid, full and dirty bits, a window bit
-and a 4-bit generation. Window and generation are written as zero until the
-system-scope unit exists. A line is present when its tag matches and at least
-one sector is valid. The byte-valid bits of a sector mean something only while
+and a 4-bit generation, both set when the line is allocated. A line is
+present when its tag matches and at least one sector is valid. The byte-valid bits of a sector mean something only while
 the sector is valid and not full.
 
 Slots and response beats
@@ -122,13 +124,17 @@ P2 takes the first case that applies.
 
 #. A fill always proceeds. Sectors fetched without error become valid and
    full, the others are left as they were.
+#. A scrub pass clears stale window lines of its set, and an acknowledgment
+   pass answers a write-through (see Host window).
 #. A load or atomic marked with a read error gets one error beat.
 #. A same-line conflict or an older queue entry for the line replays.
 #. A line in the write-back buffer waits for its write response.
 #. A pending MSHR for the line: a load or atomic whose missing sectors it does
-   not cover merges them while the MSHR still accepts merges. Either way the
+   not cover merges them while the MSHR still accepts merges and is of the
+   request's kind and, for the window, the current generation. Either way the
    request waits for that MSHR. An MSHR whose fill has been installed is no
    longer pending. The first request that gets here releases it and goes on.
+#. New window traffic that may not start now replays (see Host window).
 #. A present line: a load with every sector full hits, an atomic whose sector
    is full is performed, and a store writes.
 #. A load or atomic that misses sectors of a present line allocates an MSHR on
@@ -139,7 +145,12 @@ P2 takes the first case that applies.
    allocates an MSHR for the span of its sectors, and a dirty victim also
    takes a write-back entry.
 
-A request that waits goes back to the replay queue (steps 3 to 5, 7 and 8).
+A present line that is stale, or of the other kind, counts as missing from
+step 8 on, and its own way is the victim. If that way is in use or held, the
+request replays.
+
+A request that waits goes back to the replay queue (steps 4 to 7, 9 and
+10).
 A load hits and an atomic is performed when it replays after its fill, and a
 store never starts a fetch.
 
@@ -274,6 +285,77 @@ Two fills                                      One in P1 to P4 at a time, since 
 Store, fill and P3 read on one macro           Prevented at P0 by the slot reservation.
 =============================================  =================================================
 
+Host window
+-----------
+
+The host window, the write-through and the generations are specified in the
+interface document (Host port and system scope). This section covers what the
+bank pipeline does for them.
+
+P1 compares the line with ``i_window_base`` and ``i_window_limit`` while
+``i_window_enable`` is set, and the result travels to P2 in a register, so the
+two 33-bit compares stay off the decision path. Allocations take the decoded
+kind and ``i_gen``, both in the MSHR allocation and in the tag state. The
+pipeline also keeps the kind and generation of every MSHR, written at
+allocation, so P2 can tell whether a pending fetch is one the request may
+join.
+
+At P2 a present window line whose generation differs from ``i_gen`` is stale,
+and a present line whose window bit differs from the decode is of the other
+kind. Either is replaced in its own way: the new tag state has no valid
+sectors, so the byte-valid row of the old copy is never used again, and a
+dirty DRAM line is written back like a dirty victim. The request then goes on
+as a miss or an allocating store of the new kind. Window lines are never
+written dirty.
+
+A load or atomic that waits on a window MSHR of the current generation, or
+allocates one, records that generation in its descriptor (``served``,
+``served_gen``), and the replay queue keeps it. When it replays and finds its
+line with exactly that generation and every sector it needs full, the line
+counts as current for this request only. A polling loop therefore completes
+even when the generation moves on during every fetch. A request that finds a
+pending window MSHR of an older generation does not merge and records
+nothing, so it fetches again after that fill.
+
+=====================================  =========================================
+Window case at P2                      Outcome
+=====================================  =========================================
+Window store or atomic, hold set or    Replays, ready at once
+no write-through entry left
+Window fetch or merge, hold set or a   Replays, ready at once
+write-through of the line queued
+Window store or atomic that goes on    Writes the L2 copy with dirty clear, no
+                                       response at P4 (its credit returns at
+                                       P3), pushed to ``rl_l2_wt`` at P5
+Window load hit                        Hits, also under hold
+=====================================  =========================================
+
+A write-through entry is reserved at P2 against ``o_free`` of the
+write-through unit less the write-through passes in P3 to P5, which have not
+pushed yet. The push carries the line address, a strobe for every byte the
+store wrote (or the atomic's word), the written lanes and what the response
+needs, including an atomic's old word. When the unit offers an
+acknowledgment, P0 issues an acknowledgment pass once its tile has a credit.
+The pass reads nothing and at P4 presents one beat from the head
+acknowledgment (the old word in its lanes for an atomic, and the error bit)
+and takes it. Only one acknowledgment pass is in P1 to P4 at a time, since P4
+answers from the head.
+
+The scrubber starts a sweep at set 0 on ``i_sweep_start`` and issues one
+scrub pass per set. At P2 the pass clears, in one tag write, every way of its
+set that is valid, window and of another generation than ``i_gen`` and that
+no MSHR holds. Its tag write goes through the state bypass like any other, for
+all the ways it clears. ``o_sweep_done`` pulses when the pass of set 63 has
+written its tags. Scrub passes take P0 only when nothing else wants it, except
+while ``i_scrub_urgent`` is set, when they come right after fills and
+acknowledgments and ahead of replays and requests. An urgent sweep then takes
+about 70 cycles whatever the traffic.
+
+``o_window_busy`` is set while a window miss, merge, store or atomic is in P3
+to P5, while a window MSHR is not released, and while the write-through unit
+has an entry. Under ``i_window_hold`` no new window miss, merge, store or
+atomic is decided, so busy falls once these have drained.
+
 Replay queue
 ------------
 
@@ -388,6 +470,10 @@ Unit tests
 under Verilator and runs the cocotb tests in ``test_l2_bank.py``. Most tests
 use bank 0 only. An AxiRam serves the port behind a pipelined latency stage
 on the read address channel, and can add a fixed latency per burst on top.
+Each bank has a host port of its own, served by an AxiRam with a fixed read
+latency per burst and write errors injected by line. The test drives the
+window, generation, hold and sweep inputs, and the model takes the host's copy
+of the window lines when the window opens.
 Read errors are injected by sector, and ``--seed`` sets the Python random
 seed (1 by default). The model is a byte image of memory
 updated in the order the bank accepts requests, which is exact because the
@@ -447,6 +533,31 @@ test_store_evict_mix          2,000 partial stores and loads on 24 lines of
 test_stream                   Banks 0 and 1 streaming four-sector loads
                               over 256 KiB with a 200-cycle memory, R data
                               busy at least 85%
+test_window_fetch             Window lines fetched from the host port with
+                              the bank's read IDs, other lines from DRAM
+test_window_write_through     Window stores and loads on 12 lines: host
+                              copy in order, every answer after its write
+                              response, nothing written to DRAM
+test_window_write_error       Error write response on the store, HOST_WRITE
+                              event, the L2 copy keeps the bytes
+test_window_atomics           Window atomics, stores and loads, old values
+                              and the host copy
+test_generation_refetch       Partly written window lines rewritten by the
+                              host, then an advance: every line fetched
+                              again and read with no old byte
+test_served_once              A load waiting across an advance is served
+                              from its fetch once, a later load fetches
+                              again, and a polling loop across six
+                              advances completes
+test_window_mismatch          Dirty DRAM lines that fall into the window
+                              are written back and fetched from the host,
+                              then leave the window without a host write
+test_scrub_clears_stale       A sweep after an advance, then generation 0
+                              again: every line is fetched again
+test_scrub_urgent_busy_bank   Urgent sweep of both banks within 300 cycles
+                              while same-word atomics keep them busy
+test_hold_drains              Window busy falls under hold, no host traffic
+                              starts, and everything completes after it
 ============================  =============================================
 
 The streaming test runs twice, first with as many loads as the banks accept,
