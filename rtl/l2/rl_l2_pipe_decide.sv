@@ -202,8 +202,8 @@ module rl_l2_pipe_decide
     // waits for a write-through of its line, so it cannot read the host ahead
     // of it, and a window store or atomic needs a write-through entry.
     fetch_needed = (is_load || is_atomic) && !(present && (missing == '0));
-    win_block     = win && ((((is_store || is_atomic) && (i_window_hold || !wt_room)))
-                            || (fetch_needed && (i_window_hold || i_wt_lookup_hit)));
+    win_block = win && (((is_store || is_atomic) && (i_window_hold || !wt_room))
+                        || (fetch_needed && (i_window_hold || i_wt_lookup_hit)));
     mshr_kind_ok = (i_lookup_mshr_window == win) && (!win || (i_lookup_mshr_gen == i_gen));
 
     // Atomics on our word ahead of us. The one in P3 hands its result over
@@ -329,10 +329,12 @@ module rl_l2_pipe_decide
       decide.wait_kind = WAIT_WB;
       decide.wait_idx  = WAIT_IDX_W'(i_lookup_wb_idx);
     end else if (i_lookup_mshr_hit && !i_mshr_installed) begin
-      // Only a fetch of this generation serves a window request once
-      decide.wait_kind       = WAIT_MSHR;
-      decide.wait_idx        = WAIT_IDX_W'(i_lookup_mshr_idx);
-      decide.desc.served     = win && mshr_kind_ok;
+      // A window request may be served once from a fetch of this generation,
+      // or from the one it already waited on when the generation moved
+      decide.wait_kind = WAIT_MSHR;
+      decide.wait_idx = WAIT_IDX_W'(i_lookup_mshr_idx);
+      decide.desc.served     = win && (mshr_kind_ok || (i_p2.desc.served && i_lookup_mshr_window
+                                                        && (i_p2.desc.served_gen == i_lookup_mshr_gen)));
       decide.desc.served_gen = i_lookup_mshr_gen;
       if ((is_load || is_atomic) && i_lookup_mshr_merge_ok && (merge_sectors != '0) && mshr_kind_ok
           && !(win && (i_window_hold || i_wt_lookup_hit))) begin

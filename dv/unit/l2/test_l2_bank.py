@@ -1437,3 +1437,48 @@ async def test_hold_drains(dut):
     assert dut.bank0_window_busy.value == 0 and dut.bank1_window_busy.value == 0
     dut.win_hold.value = 0
     await bench.drain()
+
+
+@cocotb.test()
+async def test_window_random_mix(dut):
+    """Mixed window and DRAM traffic in shared sets across advances, sweeps and holds."""
+    bench = Bench(dut, latency=8)
+    bench.host_latency = 15
+    await bench.start()
+    bench.set_window(*window_range())
+    sets = [3, 30]
+    lines = [window_line(set_idx, tag, bank=0) for set_idx in sets for tag in range(4)]
+    lines += [laddr_of(0, set_idx, tag) for set_idx in sets for tag in range(14)]
+    hot = random.sample(lines, 4)
+    for _ in range(3000):
+        laddr = random.choice(hot) if random.random() < 0.3 else random.choice(lines)
+        choice = random.random()
+        if choice < 0.4:
+            bench.load(laddr, random.randrange(1, 16))
+        elif choice < 0.75:
+            bench.store(laddr, random.randrange(1, 16))
+        else:
+            bench.random_atomic(laddr)
+
+    async def disturb():
+        while not bench.idle():
+            await ClockCycles(dut.clk, random.randrange(40, 160))
+            await bench.advance()
+            if random.random() < 0.4:
+                await bench.sweep(urgent=random.random() < 0.5)
+            if random.random() < 0.2:
+                dut.win_hold.value = 1
+                await ClockCycles(dut.clk, random.randrange(10, 60))
+                dut.win_hold.value = 0
+
+    await ClockCycles(dut.clk, 5)
+    task = cocotb.start_soon(disturb())
+    await bench.drain(200000)
+    task.cancel()
+    dut.win_hold.value = 0
+    await settle(bench)
+    for laddr in lines:
+        if bench.is_window(laddr):
+            base = laddr * LINE
+            assert bench.host_line(laddr) == bytes(bench.mem[base:base + LINE]), \
+                f"host copy of window line {laddr:#x} wrong"
