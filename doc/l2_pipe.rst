@@ -558,6 +558,10 @@ test_scrub_urgent_busy_bank   Urgent sweep of both banks within 300 cycles
                               while same-word atomics keep them busy
 test_hold_drains              Window busy falls under hold, no host traffic
                               starts, and everything completes after it
+test_window_random_mix        3,000 loads, stores and atomics on window and
+                              DRAM lines of two sets, with advances, idle
+                              and urgent sweeps and holds at random, then
+                              the host copy
 ============================  =============================================
 
 The streaming test runs twice, first with as many loads as the banks accept,
