@@ -5,10 +5,5 @@
 // (or of a build without the later units) does not use all of them.
 lint_off -rule UNUSEDPARAM -file "*rl_pkg.sv"
 
-// The host port inputs and the window registers belong to the system-scope
-// unit, which is not part of this build.
-lint_off -rule UNUSEDSIGNAL -file "*rl_top.sv" -match "*'i_host_*"
-lint_off -rule UNUSEDSIGNAL -file "*rl_top.sv" -match "*'window_*"
-
 // The register block ignores PPROT.
 lint_off -rule UNUSEDSIGNAL -file "*rl_top.sv" -match "*'i_apb_pprot'*"

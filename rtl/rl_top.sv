@@ -1,8 +1,7 @@
 // Rillet-L2 top level: four L1 tiles, the crossbar, four L2 banks, the two
-// DRAM port multiplexers and the register block. Banks 0 and 1 share DRAM port
-// 0, banks 2 and 3 share DRAM port 1. The host port is reserved for the
-// system-scope unit; until it is present the host port stays idle and the
-// register block sees an idle window, generation 0 and no scrubber activity.
+// DRAM port multiplexers, the system-scope unit and the register block. Banks
+// 0 and 1 share DRAM port 0, banks 2 and 3 share DRAM port 1, and all four
+// share the host port through the system-scope unit.
 module rl_top
   import rl_pkg::*;
 (
@@ -178,11 +177,39 @@ module rl_top
   logic [N_CU-1:0]                    tile_release_valid;
   logic [N_CU-1:0][RELEASE_WAIT_W-1:0] tile_release_wait;
 
-  assign init_done = &bank_init_done;
+  // Window, generation and sweeps between the banks and the system-scope unit
+  logic [LADDR_W-1:0]                 bank_window_base;
+  logic [LADDR_W-1:0]                 bank_window_limit;
+  logic                               bank_window_enable;
+  logic                               bank_window_hold;
+  logic [N_BANK-1:0]                  bank_window_busy;
+  logic [L2_GEN_W-1:0]                bank_gen;
+  logic                               bank_sweep_start;
+  logic                               bank_scrub_urgent;
+  logic [N_BANK-1:0]                  bank_sweep_active;
+  logic [N_BANK-1:0]                  bank_sweep_done;
+  logic [N_BANK-1:0][N_GEN-1:0]       bank_gen_held;
+  logic [N_BANK-1:0]                  bank_wt_err_valid;
+  err_evt_t [N_BANK-1:0]              bank_wt_err;
 
-  // A generation advance completes at once until the system-scope unit
-  // answers it
-  assign tile_sys_acq_done = tile_sys_acq_req;
+  // Banks' host channels
+  logic [N_BANK-1:0]                  host_ar_valid;
+  axi_ax_t [N_BANK-1:0]               host_ar;
+  logic [N_BANK-1:0]                  host_ar_ready;
+  logic [N_BANK-1:0]                  host_r_valid;
+  axi_r_t                             host_r;
+  logic [N_BANK-1:0]                  host_r_ready;
+  logic [N_BANK-1:0]                  host_aw_valid;
+  axi_ax_t [N_BANK-1:0]               host_aw;
+  logic [N_BANK-1:0]                  host_aw_ready;
+  logic [N_BANK-1:0]                  host_w_valid;
+  axi_w_t [N_BANK-1:0]                host_w;
+  logic [N_BANK-1:0]                  host_w_ready;
+  logic [N_BANK-1:0]                  host_b_valid;
+  axi_b_t                             host_b;
+  logic [N_BANK-1:0]                  host_b_ready;
+
+  assign init_done = &bank_init_done;
 
   // L1 tiles
   for (genvar cu = 0; cu < N_CU; cu++) begin : g_tile
@@ -292,7 +319,35 @@ module rl_top
       .i_b           (port_b[bank/2]),
       .o_b_ready     (bank_b_ready[bank]),
       .o_err_valid   (bank_err_valid[bank]),
-      .o_err         (bank_err[bank])
+      .o_err         (bank_err[bank]),
+      .i_window_base  (bank_window_base),
+      .i_window_limit (bank_window_limit),
+      .i_window_enable(bank_window_enable),
+      .i_window_hold  (bank_window_hold),
+      .o_window_busy  (bank_window_busy[bank]),
+      .i_gen          (bank_gen),
+      .i_sweep_start  (bank_sweep_start),
+      .i_scrub_urgent (bank_scrub_urgent),
+      .o_sweep_active (bank_sweep_active[bank]),
+      .o_sweep_done   (bank_sweep_done[bank]),
+      .o_gen_held     (bank_gen_held[bank]),
+      .o_host_ar_valid(host_ar_valid[bank]),
+      .o_host_ar      (host_ar[bank]),
+      .i_host_ar_ready(host_ar_ready[bank]),
+      .i_host_r_valid (host_r_valid[bank]),
+      .i_host_r       (host_r),
+      .o_host_r_ready (host_r_ready[bank]),
+      .o_host_aw_valid(host_aw_valid[bank]),
+      .o_host_aw      (host_aw[bank]),
+      .i_host_aw_ready(host_aw_ready[bank]),
+      .o_host_w_valid (host_w_valid[bank]),
+      .o_host_w       (host_w[bank]),
+      .i_host_w_ready (host_w_ready[bank]),
+      .i_host_b_valid (host_b_valid[bank]),
+      .i_host_b       (host_b),
+      .o_host_b_ready (host_b_ready[bank]),
+      .o_wt_err_valid (bank_wt_err_valid[bank]),
+      .o_wt_err       (bank_wt_err[bank])
     );
   end
 
@@ -368,45 +423,6 @@ module rl_top
     assign m_b.resp = i_dram_bresp[port];
   end
 
-  // Readies held low through reset, like every other ready output
-  logic run_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_r <= 1'b0;
-    end else begin
-      run_r <= 1'b1;
-    end
-  end
-
-  // Host port idle until the system-scope unit drives it
-  assign o_host_awvalid = 1'b0;
-  assign o_host_awid    = '0;
-  assign o_host_awaddr  = '0;
-  assign o_host_awlen   = '0;
-  assign o_host_awsize  = AXI_SIZE_32B;
-  assign o_host_awburst = AXI_BURST_INCR;
-  assign o_host_awlock  = 1'b0;
-  assign o_host_awcache = AXI_CACHE;
-  assign o_host_awprot  = '0;
-  assign o_host_awqos   = '0;
-  assign o_host_wvalid  = 1'b0;
-  assign o_host_wdata   = '0;
-  assign o_host_wstrb   = '0;
-  assign o_host_wlast   = 1'b0;
-  assign o_host_bready  = run_r;
-  assign o_host_arvalid = 1'b0;
-  assign o_host_arid    = '0;
-  assign o_host_araddr  = '0;
-  assign o_host_arlen   = '0;
-  assign o_host_arsize  = AXI_SIZE_32B;
-  assign o_host_arburst = AXI_BURST_INCR;
-  assign o_host_arlock  = 1'b0;
-  assign o_host_arcache = AXI_CACHE;
-  assign o_host_arprot  = '0;
-  assign o_host_arqos   = '0;
-  assign o_host_rready  = run_r;
-
   // Registers and counters
   logic [N_DRAM-1:0]  dram_r_beat;
   logic [N_DRAM-1:0]  dram_w_beat;
@@ -414,6 +430,12 @@ module rl_top
   logic [LADDR_W-1:0] window_limit;
   logic               window_enable;
   logic               window_hold;
+  logic               window_idle;
+  logic [L2_GEN_W-1:0] generation;
+  logic [N_BANK-1:0]  sweep_active;
+  logic               advance_wait;
+  logic               sys_err_valid;
+  err_evt_t           sys_err;
 
   assign dram_r_beat = i_dram_rvalid & o_dram_rready;
   assign dram_w_beat = o_dram_wvalid & i_dram_wready;
@@ -436,17 +458,17 @@ module rl_top
     .i_tile_err      (tile_err),
     .i_bank_err_valid(bank_err_valid),
     .i_bank_err      (bank_err),
-    .i_sys_err_valid (1'b0),
-    .i_sys_err       ('0),
+    .i_sys_err_valid (sys_err_valid),
+    .i_sys_err       (sys_err),
     .o_irq           (o_irq),
     .o_window_base   (window_base),
     .o_window_limit  (window_limit),
     .o_window_enable (window_enable),
     .o_window_hold   (window_hold),
-    .i_window_idle   (1'b1),
-    .i_generation    ('0),
-    .i_sweep_active  ('0),
-    .i_advance_wait  (1'b0),
+    .i_window_idle   (window_idle),
+    .i_generation    (generation),
+    .i_sweep_active  (sweep_active),
+    .i_advance_wait  (advance_wait),
     .i_cu_rsp_valid  (o_cu_rsp_valid),
     .i_dram_r_beat   (dram_r_beat),
     .i_dram_w_beat   (dram_w_beat),
@@ -454,5 +476,100 @@ module rl_top
     .i_release_valid (tile_release_valid),
     .i_release_wait  (tile_release_wait)
   );
+
+  // System-scope unit and the host port
+  axi_ax_t m_host_ar;
+  axi_ax_t m_host_aw;
+  axi_w_t  m_host_w;
+  axi_r_t  m_host_r;
+  axi_b_t  m_host_b;
+
+  rl_sys u_sys (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_window_base  (window_base),
+    .i_window_limit (window_limit),
+    .i_window_enable(window_enable),
+    .i_window_hold  (window_hold),
+    .o_window_idle  (window_idle),
+    .o_generation   (generation),
+    .o_sweep_active (sweep_active),
+    .o_advance_wait (advance_wait),
+    .i_sys_acq_req  (tile_sys_acq_req),
+    .o_sys_acq_done (tile_sys_acq_done),
+    .o_window_base  (bank_window_base),
+    .o_window_limit (bank_window_limit),
+    .o_window_enable(bank_window_enable),
+    .o_window_hold  (bank_window_hold),
+    .i_window_busy  (bank_window_busy),
+    .o_gen          (bank_gen),
+    .o_sweep_start  (bank_sweep_start),
+    .o_scrub_urgent (bank_scrub_urgent),
+    .i_sweep_active (bank_sweep_active),
+    .i_sweep_done   (bank_sweep_done),
+    .i_gen_held     (bank_gen_held),
+    .i_wt_err_valid (bank_wt_err_valid),
+    .i_wt_err       (bank_wt_err),
+    .o_err_valid    (sys_err_valid),
+    .o_err          (sys_err),
+    .i_bank_ar_valid(host_ar_valid),
+    .i_bank_ar      (host_ar),
+    .o_bank_ar_ready(host_ar_ready),
+    .o_bank_r_valid (host_r_valid),
+    .o_bank_r       (host_r),
+    .i_bank_r_ready (host_r_ready),
+    .i_bank_aw_valid(host_aw_valid),
+    .i_bank_aw      (host_aw),
+    .o_bank_aw_ready(host_aw_ready),
+    .i_bank_w_valid (host_w_valid),
+    .i_bank_w       (host_w),
+    .o_bank_w_ready (host_w_ready),
+    .o_bank_b_valid (host_b_valid),
+    .o_bank_b       (host_b),
+    .i_bank_b_ready (host_b_ready),
+    .o_host_ar_valid(o_host_arvalid),
+    .o_host_ar      (m_host_ar),
+    .i_host_ar_ready(i_host_arready),
+    .i_host_r_valid (i_host_rvalid),
+    .i_host_r       (m_host_r),
+    .o_host_r_ready (o_host_rready),
+    .o_host_aw_valid(o_host_awvalid),
+    .o_host_aw      (m_host_aw),
+    .i_host_aw_ready(i_host_awready),
+    .o_host_w_valid (o_host_wvalid),
+    .o_host_w       (m_host_w),
+    .i_host_w_ready (i_host_wready),
+    .i_host_b_valid (i_host_bvalid),
+    .i_host_b       (m_host_b),
+    .o_host_b_ready (o_host_bready)
+  );
+
+  assign o_host_arid    = m_host_ar.id;
+  assign o_host_araddr  = m_host_ar.addr;
+  assign o_host_arlen   = m_host_ar.len;
+  assign o_host_arsize  = m_host_ar.size;
+  assign o_host_arburst = m_host_ar.burst;
+  assign o_host_arlock  = 1'b0;
+  assign o_host_arcache = AXI_CACHE;
+  assign o_host_arprot  = '0;
+  assign o_host_arqos   = '0;
+  assign o_host_awid    = m_host_aw.id;
+  assign o_host_awaddr  = m_host_aw.addr;
+  assign o_host_awlen   = m_host_aw.len;
+  assign o_host_awsize  = m_host_aw.size;
+  assign o_host_awburst = m_host_aw.burst;
+  assign o_host_awlock  = 1'b0;
+  assign o_host_awcache = AXI_CACHE;
+  assign o_host_awprot  = '0;
+  assign o_host_awqos   = '0;
+  assign o_host_wdata   = m_host_w.data;
+  assign o_host_wstrb   = m_host_w.strb;
+  assign o_host_wlast   = m_host_w.last;
+  assign m_host_r.id    = i_host_rid;
+  assign m_host_r.data  = i_host_rdata;
+  assign m_host_r.resp  = i_host_rresp;
+  assign m_host_r.last  = i_host_rlast;
+  assign m_host_b.id    = i_host_bid;
+  assign m_host_b.resp  = i_host_bresp;
 
 endmodule
