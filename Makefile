@@ -47,7 +47,7 @@ test-top:
 test-model:
 	$(PYTHON) -m pytest -q dv/cocotb/test_model_unit.py
 
-UNITS := common xbar l1 l2 l2_mshr atom csr
+UNITS := common xbar l1 l2 l2_mshr l2_wt atom csr sys
 
 test-units: $(addprefix unit-,$(UNITS))
 
