@@ -79,11 +79,17 @@ module rl_sys
   localparam int unsigned HOLD_SETTLE = 6;
   localparam int unsigned HOLD_CNT_W = $clog2(HOLD_SETTLE + 1);
 
+  // The hold toward the banks outlasts the enable change by two cycles. A
+  // bank decodes the window at P1 and decides at P2, so a pass decoded under
+  // the old enable would otherwise be decided after the hold fell.
+  localparam int unsigned HOLD_TAIL = 2;
+
   // Window registers toward the banks
   logic     [   LADDR_W-1:0] window_base_r;
   logic     [   LADDR_W-1:0] window_limit_r;
   logic                      window_enable_r;
   logic                      window_hold_r;
+  logic     [ HOLD_TAIL-1:0] hold_tail_r;
 
   // Hold and idle
   logic     [HOLD_CNT_W-1:0] hold_count_r;
@@ -119,7 +125,15 @@ module rl_sys
   assign o_window_base   = window_base_r;
   assign o_window_limit  = window_limit_r;
   assign o_window_enable = window_enable_r;
-  assign o_window_hold   = window_hold_r;
+  assign o_window_hold   = window_hold_r || (hold_tail_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_tail_r <= '0;
+    end else begin
+      hold_tail_r <= {hold_tail_r[HOLD_TAIL-2:0], window_hold_r};
+    end
+  end
 
   // Idle once the hold has been seen long enough and no bank is busy
   assign hold_settled    = (hold_count_r == HOLD_CNT_W'(HOLD_SETTLE));
