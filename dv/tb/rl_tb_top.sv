@@ -1,15 +1,21 @@
-// Testbench wrapper of rl_top with cocotb port names and DRAM latency stages
+// Testbench wrapper of rl_top with cocotb port names and DRAM and host latency stages
 module rl_tb_top
   import rl_pkg::*;
 (
     input logic       clk,
     input logic       rst_n,
     input logic [7:0] mem_latency,
+    input logic [7:0] host_latency,
 
     // Backpressure on the DRAM address and write data channels
     input logic [N_DRAM-1:0] ar_hold,
     input logic [N_DRAM-1:0] aw_hold,
     input logic [N_DRAM-1:0] w_hold,
+
+    // Backpressure on the host address and write data channels
+    input logic host_ar_hold,
+    input logic host_aw_hold,
+    input logic host_w_hold,
 
     // Compute unit 0
     input  logic                  cu0_req_valid,
@@ -613,6 +619,142 @@ module rl_tb_top
     );
   end
 
+  // Host port, block side of the latency stages
+  logic                  block_host_awvalid;
+  logic                  block_host_awready;
+  logic [ HOST_ID_W-1:0] block_host_awid;
+  logic [AXI_ADDR_W-1:0] block_host_awaddr;
+  logic [           7:0] block_host_awlen;
+  logic [           2:0] block_host_awsize;
+  logic [           1:0] block_host_awburst;
+  logic                  block_host_awlock;
+  logic [           3:0] block_host_awcache;
+  logic [           2:0] block_host_awprot;
+  logic [           3:0] block_host_awqos;
+  logic                  block_host_wvalid;
+  logic                  block_host_wready;
+  logic [AXI_DATA_W-1:0] block_host_wdata;
+  logic [AXI_STRB_W-1:0] block_host_wstrb;
+  logic                  block_host_wlast;
+  logic                  block_host_arvalid;
+  logic                  block_host_arready;
+  logic [ HOST_ID_W-1:0] block_host_arid;
+  logic [AXI_ADDR_W-1:0] block_host_araddr;
+  logic [           7:0] block_host_arlen;
+  logic [           2:0] block_host_arsize;
+  logic [           1:0] block_host_arburst;
+  logic                  block_host_arlock;
+  logic [           3:0] block_host_arcache;
+  logic [           2:0] block_host_arprot;
+  logic [           3:0] block_host_arqos;
+
+  // Host latency stages
+  localparam int HOST_AX_W = HOST_ID_W + AXI_ADDR_W + 8 + 3 + 2 + 1 + 4 + 3 + 4;
+
+  logic [HOST_AX_W-1:0] host_aw_in;
+  logic [HOST_AX_W-1:0] host_aw_out;
+  logic [HOST_AX_W-1:0] host_ar_in;
+  logic [HOST_AX_W-1:0] host_ar_out;
+  logic [      W_W-1:0] host_w_in;
+  logic [      W_W-1:0] host_w_out;
+
+  assign host_aw_in = {
+    block_host_awid,
+    block_host_awaddr,
+    block_host_awlen,
+    block_host_awsize,
+    block_host_awburst,
+    block_host_awlock,
+    block_host_awcache,
+    block_host_awprot,
+    block_host_awqos
+  };
+  assign {
+    host_awid,
+    host_awaddr,
+    host_awlen,
+    host_awsize,
+    host_awburst,
+    host_awlock,
+    host_awcache,
+    host_awprot,
+    host_awqos
+  } = host_aw_out;
+
+  assign host_ar_in = {
+    block_host_arid,
+    block_host_araddr,
+    block_host_arlen,
+    block_host_arsize,
+    block_host_arburst,
+    block_host_arlock,
+    block_host_arcache,
+    block_host_arprot,
+    block_host_arqos
+  };
+  assign {
+    host_arid,
+    host_araddr,
+    host_arlen,
+    host_arsize,
+    host_arburst,
+    host_arlock,
+    host_arcache,
+    host_arprot,
+    host_arqos
+  } = host_ar_out;
+
+  assign host_w_in = {block_host_wdata, block_host_wstrb, block_host_wlast};
+  assign {host_wdata, host_wstrb, host_wlast} = host_w_out;
+
+  rl_axi_delay #(
+      .PAYLOAD_W(HOST_AX_W),
+      .DEPTH    (AX_DEPTH)
+  ) u_host_aw_delay (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_latency(host_latency),
+      .i_hold   (host_aw_hold),
+      .i_valid  (block_host_awvalid),
+      .o_ready  (block_host_awready),
+      .i_payload(host_aw_in),
+      .o_valid  (host_awvalid),
+      .i_ready  (host_awready),
+      .o_payload(host_aw_out)
+  );
+
+  rl_axi_delay #(
+      .PAYLOAD_W(W_W),
+      .DEPTH    (W_DEPTH)
+  ) u_host_w_queue (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_latency('0),
+      .i_hold   (host_w_hold),
+      .i_valid  (block_host_wvalid),
+      .o_ready  (block_host_wready),
+      .i_payload(host_w_in),
+      .o_valid  (host_wvalid),
+      .i_ready  (host_wready),
+      .o_payload(host_w_out)
+  );
+
+  rl_axi_delay #(
+      .PAYLOAD_W(HOST_AX_W),
+      .DEPTH    (AX_DEPTH)
+  ) u_host_ar_delay (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_latency(host_latency),
+      .i_hold   (host_ar_hold),
+      .i_valid  (block_host_arvalid),
+      .o_ready  (block_host_arready),
+      .i_payload(host_ar_in),
+      .o_valid  (host_arvalid),
+      .i_ready  (host_arready),
+      .o_payload(host_ar_out)
+  );
+
   // Block under test
   rl_top u_top (
       .i_clk(clk),
@@ -676,37 +818,37 @@ module rl_tb_top
       .i_dram_rdata(dram_rdata),
       .i_dram_rresp(dram_rresp),
       .i_dram_rlast(dram_rlast),
-      .o_host_awvalid(host_awvalid),
-      .i_host_awready(host_awready),
-      .o_host_awid(host_awid),
-      .o_host_awaddr(host_awaddr),
-      .o_host_awlen(host_awlen),
-      .o_host_awsize(host_awsize),
-      .o_host_awburst(host_awburst),
-      .o_host_awlock(host_awlock),
-      .o_host_awcache(host_awcache),
-      .o_host_awprot(host_awprot),
-      .o_host_awqos(host_awqos),
-      .o_host_wvalid(host_wvalid),
-      .i_host_wready(host_wready),
-      .o_host_wdata(host_wdata),
-      .o_host_wstrb(host_wstrb),
-      .o_host_wlast(host_wlast),
+      .o_host_awvalid(block_host_awvalid),
+      .i_host_awready(block_host_awready),
+      .o_host_awid(block_host_awid),
+      .o_host_awaddr(block_host_awaddr),
+      .o_host_awlen(block_host_awlen),
+      .o_host_awsize(block_host_awsize),
+      .o_host_awburst(block_host_awburst),
+      .o_host_awlock(block_host_awlock),
+      .o_host_awcache(block_host_awcache),
+      .o_host_awprot(block_host_awprot),
+      .o_host_awqos(block_host_awqos),
+      .o_host_wvalid(block_host_wvalid),
+      .i_host_wready(block_host_wready),
+      .o_host_wdata(block_host_wdata),
+      .o_host_wstrb(block_host_wstrb),
+      .o_host_wlast(block_host_wlast),
       .i_host_bvalid(host_bvalid),
       .o_host_bready(host_bready),
       .i_host_bid(host_bid),
       .i_host_bresp(host_bresp),
-      .o_host_arvalid(host_arvalid),
-      .i_host_arready(host_arready),
-      .o_host_arid(host_arid),
-      .o_host_araddr(host_araddr),
-      .o_host_arlen(host_arlen),
-      .o_host_arsize(host_arsize),
-      .o_host_arburst(host_arburst),
-      .o_host_arlock(host_arlock),
-      .o_host_arcache(host_arcache),
-      .o_host_arprot(host_arprot),
-      .o_host_arqos(host_arqos),
+      .o_host_arvalid(block_host_arvalid),
+      .i_host_arready(block_host_arready),
+      .o_host_arid(block_host_arid),
+      .o_host_araddr(block_host_araddr),
+      .o_host_arlen(block_host_arlen),
+      .o_host_arsize(block_host_arsize),
+      .o_host_arburst(block_host_arburst),
+      .o_host_arlock(block_host_arlock),
+      .o_host_arcache(block_host_arcache),
+      .o_host_arprot(block_host_arprot),
+      .o_host_arqos(block_host_arqos),
       .i_host_rvalid(host_rvalid),
       .o_host_rready(host_rready),
       .i_host_rid(host_rid),
@@ -770,12 +912,12 @@ module rl_tb_top
   assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> reset_readies == '0)
   else $error("rl_tb_top: a CU or DRAM ready output is high during reset");
 
-  a_host_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !host_arvalid && !host_awvalid && !host_wvalid)
-  else $error("rl_tb_top: host port issued a transfer");
+  logic [2:0] host_valids;
 
-  a_irq_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !irq)
-  else $error("rl_tb_top: interrupt raised");
+  assign host_valids = {block_host_arvalid, block_host_awvalid, block_host_wvalid};
+
+  a_host_valids_low_in_reset :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> host_valids == '0)
+  else $error("rl_tb_top: a host port valid output is high during reset");
 
 endmodule
