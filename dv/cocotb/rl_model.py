@@ -9,6 +9,9 @@ import softfloatpy as sf
 from rl_types import LINE_BYTES, N_CU, N_WARP, SECTOR_BYTES, Aop, Op, Scope, Sem
 
 N_SECTOR = LINE_BYTES // SECTOR_BYTES
+
+# Writer index of the host in a sector's history
+HOST = N_CU
 SECTOR_MASK = (1 << SECTOR_BYTES) - 1
 
 # Byte lanes of one sector as a 256-bit integer, 0xFF per selected byte
@@ -24,6 +27,9 @@ PRUNE_EVERY = 32
 REGION_SCAN = 48
 
 _ACCEPT = attrgetter("accept")
+
+# Host bound of a warp that has no system-scope acquire: no host write must be seen
+NO_HOST_BOUND = -1
 
 
 def lanes_of(byte_mask):
@@ -211,8 +217,9 @@ class SectorLog:
 class Access:
     """Model state of one accepted request that the model has to follow."""
 
-    __slots__ = ("uid", "cu", "warp", "req", "accept", "bounds", "floor", "write", "older", "sources",
-                 "old", "result", "word", "waiting", "respond", "dropped", "chain_sources", "chain_source")
+    __slots__ = ("uid", "cu", "warp", "req", "accept", "bounds", "floor", "host_bound", "write", "older",
+                 "sources", "old", "result", "word", "waiting", "respond", "dropped", "chain_sources",
+                 "chain_source")
 
     def __init__(self, uid, cu, req, accept):
         self.uid = uid
@@ -222,6 +229,7 @@ class Access:
         self.accept = accept
         self.bounds = {}
         self.floor = frozenset()
+        self.host_bound = NO_HOST_BOUND
         self.write = None
         self.older = ()
         self.sources = []
@@ -401,7 +409,8 @@ class MemoryModel:
         self.now = 0
         self._uid = 0
         self.counts = {"bytes_checked": 0, "loads_checked": 0, "atomics_checked": 0, "deferred": 0,
-                       "pruned": 0, "chain_words": 0, "release_reads": 0, "dropped_checks": 0}
+                       "pruned": 0, "chain_words": 0, "release_reads": 0, "dropped_checks": 0,
+                       "host_writes": 0, "host_bytes_checked": 0, "host_bytes_unknown": 0}
         self.reset(0, read_initial)
 
     # Epochs
@@ -415,6 +424,7 @@ class MemoryModel:
         self.refresh = {}
         self.acquired = [[] for _ in range(N_CU)]
         self.floors = {}
+        self.host_bounds = {}
         self.pending_writes = {}
         self.readers = {}
         self.waiters = {}
@@ -478,6 +488,7 @@ class MemoryModel:
         if op == Op.LOAD:
             bypass = req.scope != Scope.WG
             access.floor = self.floors.get((cu, req.warp), frozenset())
+            access.host_bound = self.host_bounds.get((cu, req.warp), NO_HOST_BOUND)
             for sector in range(N_SECTOR):
                 if req.sectors >> sector & 1:
                     base = line + SECTOR_BYTES * sector
@@ -516,6 +527,7 @@ class MemoryModel:
         lane_offset = offset % SECTOR_BYTES
         access.word = (base, lane_offset, size)
         access.floor = self.floors.get((cu, req.warp), frozenset())
+        access.host_bound = self.host_bounds.get((cu, req.warp), NO_HOST_BOUND)
         access.bounds[base] = cycle
         self._add_entry(base, write, lanes_of(((1 << size) - 1) << lane_offset), None)
         log = self.logs[base]
@@ -562,16 +574,21 @@ class MemoryModel:
 
     # Candidates
 
-    def _scan(self, log, cu, accept, bound, limit, floor, want, warp=None, held=False):
+    def _scan(self, log, cu, accept, bound, limit, floor, want, warp=None, held=False,
+              host_bound=NO_HOST_BOUND):
         """Candidate writes of a read of the sector by CU cu (warp warp), accepted at accept,
         whose must-see bound is bound, for data presented at cycle limit. A held reader is a
-        release atomic, which the tile can hold while other warps' writes pass it."""
+        release atomic, which the tile can hold while other warps' writes pass it. A CU reader
+        must see the host writes that completed before host_bound, and cu HOST reads host memory."""
         cands = []
         groups = []
         for writer, entries in log.by_cu.items():
             if not entries:
                 continue
             own = writer == cu
+            seen_before = bound
+            if writer == HOST and not own:
+                seen_before = host_bound
             top = bisect_left(entries, limit if (held or not own) else accept, key=_ACCEPT)
             open_lanes = want
             warp_lanes = {}
@@ -579,7 +596,7 @@ class MemoryModel:
                 entry = entries[index]
                 write = entry.write
                 respond = write.respond
-                must_see = (respond is not None and respond < bound) or write.uid in floor
+                must_see = (respond is not None and respond < seen_before) or write.uid in floor
                 if own and held and entry.accept >= accept:
                     # Writes of other warps can pass a held reader, so they are candidates
                     # that it must see only when seen or in its floor
@@ -613,9 +630,10 @@ class MemoryModel:
             covered |= lanes
         return _Scan(log, cands, groups, want & ~covered)
 
-    @staticmethod
-    def _held(access):
-        return access.write is not None and access.write.release
+    def _scan_read(self, access, log, bound, limit, want):
+        held = access.write is not None and access.write.release
+        return self._scan(log, access.cu, access.accept, bound, limit, access.floor, want, access.warp, held,
+                          access.host_bound)
 
     def _prune(self, log):
         """Drop writes that no present or future read can return any more."""
@@ -674,10 +692,10 @@ class MemoryModel:
         if whole and self._wait_for_unanswered(access, log, cycle, observed, want, what):
             return None
         if region is None:
-            scan = self._scan(log, access.cu, access.accept, bound, cycle, access.floor, want, access.warp, self._held(access))
+            scan = self._scan_read(access, log, bound, cycle, want)
             matched, pending = scan.match(observed, want)
         else:
-            scan = self._scan(log, access.cu, access.accept, bound, bound, access.floor, want, access.warp, self._held(access))
+            scan = self._scan_read(access, log, bound, bound, want)
             matched, pending = scan.match(observed, want)
             more, waiting = region.match(observed, want, scan.unknown)
             matched |= more
@@ -685,14 +703,8 @@ class MemoryModel:
         bad = want & ~matched
         if bad & ~pending:
             if region is not None:
-                scan = self._scan(log, access.cu, access.accept, bound, cycle, access.floor, want, access.warp, self._held(access))
-            lane = first_lane(bad & ~pending)
-            allowed = sorted(value for value in scan.allowed(lane) if value is not None)
-            shown = ", ".join(f"{value:#04x}" for value in allowed[:16])
-            if len(allowed) > 16:
-                shown += ", ..."
-            raise ModelError(f"{what}: byte {base + lane:#x} read {observed >> (8 * lane) & 0xFF:#04x} "
-                             f"at cycle {cycle}, allowed {{{shown}}}")
+                scan = self._scan_read(access, log, bound, cycle, want)
+            raise ModelError(_mismatch(scan, base, first_lane(bad & ~pending), observed, cycle, what))
         wait_lanes = pending if whole else bad
         if wait_lanes:
             writes = {id(entry.write): entry.write for entry, lanes in scan.unknown if lanes & wait_lanes}
@@ -746,6 +758,40 @@ class MemoryModel:
             else:
                 left.append((deadline, write, what))
         self.obligations = left
+
+    # Host memory
+
+    def host_write(self, cycle, addr, data, what="host write"):
+        """The host wrote bytes of its memory directly. Call it before the memory changes, so that
+        a sector seen for the first time keeps its old value as the initial one."""
+        self.tick(cycle)
+        write = Write(self._next_uid(), HOST, -1, cycle, False, f"{what} at cycle {cycle}")
+        write.respond = cycle
+        self.counts["host_writes"] += 1
+        for base, byte_mask, chunk in _sector_pieces(addr, data):
+            self._log(base)
+            lanes = lanes_of(byte_mask)
+            self._add_entry(base, write, lanes, chunk & lanes)
+            self._mark_store(self.logs[base], byte_mask)
+        return write
+
+    def check_host_read(self, cycle, addr, data, what="host read"):
+        """Check bytes the host read from its memory. Host memory holds every window store or
+        atomic that has been acknowledged, and every host write."""
+        self.tick(cycle)
+        limit = cycle + 1
+        for base, byte_mask, observed in _sector_pieces(addr, data):
+            want = lanes_of(byte_mask)
+            scan = self._scan(self._log(base), HOST, limit, limit, limit, frozenset(), want)
+            matched, pending = scan.match(observed, want)
+            bad = want & ~matched & ~pending
+            if bad:
+                raise ModelError(_mismatch(scan, base, first_lane(bad), observed, cycle, what))
+
+            # A lane that only an unanswered atomic explains is not checked
+            unknown = bin(want & ~matched).count("1") // 8
+            self.counts["host_bytes_unknown"] += unknown
+            self.counts["host_bytes_checked"] += bin(want).count("1") // 8 - unknown
 
     # Atomics
 
@@ -878,6 +924,8 @@ class MemoryModel:
                 self.obligations.append((cycle, older, f"{what} release fence"))
         if is_acquire(req) and req.scope != Scope.WG:
             self.acquired[access.cu].append(cycle)
+            if req.scope == Scope.SYSTEM:
+                self.host_bounds[(access.cu, access.warp)] = access.accept
             if access.sources:
                 floor = set(self.floors.get((access.cu, access.warp), ()))
                 for source in access.sources:
@@ -956,6 +1004,7 @@ class MemoryModel:
             accept = access.accept
             bound = access.bounds[base]
             floor = access.floor
+            host_bound = access.host_bound
         else:
             accept = limit
             if req.op == Op.LOAD and req.scope == Scope.WG:
@@ -963,9 +1012,42 @@ class MemoryModel:
             else:
                 bound = accept
             floor = self.floors.get((cu, req.warp), frozenset())
+            host_bound = self.host_bounds.get((cu, req.warp), NO_HOST_BOUND)
         lane = byte_addr - base
-        scan = self._scan(log, cu, accept, bound, limit, floor, 0xFF << (8 * lane), req.warp)
+        scan = self._scan(log, cu, accept, bound, limit, floor, 0xFF << (8 * lane), req.warp,
+                          host_bound=host_bound)
         return scan.allowed(lane)
+
+    def host_allowed_values(self, byte_addr):
+        """Values a host read of one byte of host memory may return now."""
+        base = byte_addr & ~(SECTOR_BYTES - 1)
+        lane = byte_addr - base
+        limit = self.now + 1
+        scan = self._scan(self._log(base), HOST, limit, limit, limit, frozenset(), 0xFF << (8 * lane))
+        return scan.allowed(lane)
+
+
+def _sector_pieces(addr, data):
+    """Sector base, 32-bit byte mask and lane-placed value of each sector that bytes at addr
+    touch."""
+    end = addr + len(data)
+    base = addr & ~(SECTOR_BYTES - 1)
+    while base < end:
+        low = max(addr, base)
+        high = min(end, base + SECTOR_BYTES)
+        byte_mask = ((1 << (high - low)) - 1) << (low - base)
+        value = int.from_bytes(data[low - addr:high - addr], "little") << (8 * (low - base))
+        yield base, byte_mask, value
+        base += SECTOR_BYTES
+
+
+def _mismatch(scan, base, lane, observed, cycle, what):
+    allowed = sorted(value for value in scan.allowed(lane) if value is not None)
+    shown = ", ".join(f"{value:#04x}" for value in allowed[:16])
+    if len(allowed) > 16:
+        shown += ", ..."
+    return (f"{what}: byte {base + lane:#x} read {observed >> (8 * lane) & 0xFF:#04x} "
+            f"at cycle {cycle}, allowed {{{shown}}}")
 
 
 def _has_trail(start, edges):

@@ -154,6 +154,19 @@ class Scoreboard:
             raise AssertionError(f"{len(lines)} requests never answered: {shown}")
         self.model.close(complete=True)
 
+    # Host memory
+
+    def on_host_write(self, cycle, addr, data):
+        """The host writes its memory. Call it before the memory changes."""
+        self.model.host_write(cycle, addr, data)
+
+    def check_host_read(self, cycle, addr, data, what="host read"):
+        """The host read its memory: every acknowledged window store must be there."""
+        self.model.check_host_read(cycle, addr, data, what)
+
+    def host_allowed_values(self, byte_addr):
+        return self.model.host_allowed_values(byte_addr)
+
     # Test hooks
 
     def expect_error(self, cu, warp, tag):

@@ -79,6 +79,17 @@ class Trace:
             self.beat(cycle + index, cu, req, half=half, last=int(index == len(halves) - 1),
                       data=bytes(line[half * BEAT_BYTES:(half + 1) * BEAT_BYTES]))
 
+    def host_write(self, cycle, values):
+        """The host writes {line offset: byte} of LINE in its memory."""
+        for offset, value in values.items():
+            self.sb.on_host_write(cycle, LINE + offset, bytes([value]))
+            self.memory[LINE + offset] = value
+
+    def host_read(self, cycle, values):
+        """The host reads {line offset: byte} of LINE from its memory."""
+        for offset, value in values.items():
+            self.sb.check_host_read(cycle, LINE + offset, bytes([value]))
+
     def atomic_rsp(self, cycle, cu, req, old):
         offset = (req.be & -req.be).bit_length() - 1
         size = 8 if req.asize else 4
@@ -732,6 +743,142 @@ def test_held_reader_may_read_release_passed_by_unseen_writes():
     trace.atomic_rsp(20, 0, trace.sb.pending[(0, 0, 1)].req, 0x11 << 8)
     trace.beat(21, 0, trace.sb.pending[(0, 1, 1)].req)
     trace.sb.final_check()
+
+
+# Host memory
+
+def system_acquire(trace, cycle, cu, warp, tag=9, scope=Scope.SYSTEM):
+    """An acquire fence accepted at cycle that answers four cycles later."""
+    acquire = fence(warp, tag, sem=Sem.ACQUIRE, scope=scope)
+    trace.accept(cycle, cu, acquire)
+    trace.beat(cycle + 4, cu, acquire)
+
+
+def test_host_write_old_or_new_without_system_acquire():
+    """The L2 and L1 can hold the line from before the host write."""
+    for scope, value in ((Scope.WG, 0x00), (Scope.DEVICE, 0x00), (Scope.SYSTEM, 0xAA)):
+        trace = Trace()
+        trace.host_write(10, {5: 0xAA})
+        system_acquire(trace, 12, 1, 3, scope=Scope.DEVICE)
+        ld = load(3, 1, scope=scope)
+        trace.accept(20, 1, ld)
+        trace.load_rsp(25, 1, ld, {5: value})
+        trace.sb.final_check()
+
+
+def test_host_write_seen_after_system_acquire():
+    for scope in (Scope.WG, Scope.DEVICE, Scope.SYSTEM):
+        trace = Trace()
+        trace.host_write(10, {5: 0xAA})
+        system_acquire(trace, 11, 1, 3)
+        ld = load(3, 1, scope=scope)
+        trace.accept(16, 1, ld)
+        with pytest.raises(AssertionError, match="byte 0x4005 read 0x00 at cycle 20, allowed {0xaa}"):
+            trace.load_rsp(20, 1, ld, {5: 0x00})
+
+
+def test_host_write_during_system_acquire_not_required():
+    """The acquire was accepted in the cycle of the host write, so it need not see it."""
+    trace = Trace()
+    trace.host_write(11, {5: 0xAA})
+    system_acquire(trace, 11, 1, 3)
+    ld = load(3, 1, scope=Scope.DEVICE)
+    trace.accept(16, 1, ld)
+    trace.load_rsp(20, 1, ld, {5: 0x00})
+    trace.sb.final_check()
+
+
+def test_system_acquire_obliges_its_own_warp_only():
+    trace = Trace()
+    trace.host_write(10, {5: 0xAA})
+    system_acquire(trace, 11, 1, 4)
+    ld = load(3, 1, scope=Scope.DEVICE)
+    trace.accept(16, 1, ld)
+    trace.load_rsp(20, 1, ld, {5: 0x00})
+    trace.sb.final_check()
+
+
+def test_host_write_follows_acknowledged_store():
+    trace = Trace()
+    st = store(1, 1, {5: 0x11})
+    trace.accept(10, 0, st)
+    trace.beat(15, 0, st)
+    trace.host_write(20, {5: 0x22})
+    ld = load(3, 1, scope=Scope.DEVICE)
+    trace.accept(21, 1, ld)
+    trace.load_rsp(25, 1, ld, {5: 0x11})
+    system_acquire(trace, 26, 1, 3)
+    for tag, value in ((2, 0x11), (3, 0x00)):
+        stale = load(3, tag, scope=Scope.DEVICE)
+        trace.accept(31 + tag, 1, stale)
+        with pytest.raises(AssertionError, match="allowed {0x22}"):
+            trace.load_rsp(40 + tag, 1, stale, {5: value})
+
+
+def test_store_follows_completed_host_write():
+    trace = Trace()
+    trace.host_write(10, {5: 0x22})
+    st = store(1, 1, {5: 0x11})
+    trace.accept(12, 0, st)
+    trace.beat(20, 0, st)
+    system_acquire(trace, 21, 1, 3)
+    ld = load(3, 1, scope=Scope.DEVICE)
+    trace.accept(26, 1, ld)
+    with pytest.raises(AssertionError, match="allowed {0x11}"):
+        trace.load_rsp(30, 1, ld, {5: 0x22})
+
+
+def test_host_write_racing_store_either_order():
+    for value in (0x11, 0x22):
+        trace = Trace()
+        st = store(1, 1, {5: 0x11})
+        trace.accept(10, 0, st)
+        trace.host_write(12, {5: 0x22})
+        trace.beat(20, 0, st)
+        system_acquire(trace, 21, 1, 3)
+        ld = load(3, 1, scope=Scope.DEVICE)
+        trace.accept(26, 1, ld)
+        trace.load_rsp(30, 1, ld, {5: value})
+        stale = load(3, 2, scope=Scope.DEVICE)
+        trace.accept(27, 1, stale)
+        with pytest.raises(AssertionError, match="allowed {0x11, 0x22}"):
+            trace.load_rsp(31, 1, stale, {5: 0x00})
+
+
+def test_host_reads_acknowledged_store():
+    trace = Trace()
+    st = store(1, 1, {5: 0x11})
+    trace.accept(10, 0, st)
+    trace.host_read(12, {5: 0x00})
+    trace.host_read(13, {5: 0x11})
+    trace.beat(20, 0, st)
+    with pytest.raises(AssertionError, match="host read: byte 0x4005 read 0x00 at cycle 20, allowed {0x11}"):
+        trace.host_read(20, {5: 0x00})
+    trace.host_write(25, {5: 0x33})
+    with pytest.raises(AssertionError, match="allowed {0x33}"):
+        trace.host_read(25, {5: 0x11})
+    assert trace.sb.host_allowed_values(BYTE) == {0x33}
+
+
+def test_host_reads_acknowledged_atomic_result():
+    trace = Trace(word_memory(4, 5))
+    add = atomic(1, 1, 4, Aop.ADD, 3)
+    trace.accept(10, 0, add)
+    trace.host_read(12, {4: 0x05})
+    trace.host_read(13, {4: 0x08})
+    trace.atomic_rsp(20, 0, add, 5)
+    with pytest.raises(AssertionError, match="allowed {0x08}"):
+        trace.host_read(21, {4: 0x05})
+
+
+def test_reset_keeps_host_writes():
+    trace = Trace()
+    trace.host_write(10, {5: 0xAA})
+    trace.sb.on_reset(15, trace.read)
+    ld = load(3, 1, scope=Scope.DEVICE)
+    trace.accept(90, 1, ld)
+    with pytest.raises(AssertionError, match="allowed {0xaa}"):
+        trace.load_rsp(95, 1, ld, {5: 0x00})
 
 
 # Reset
