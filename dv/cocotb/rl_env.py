@@ -34,7 +34,6 @@ WARP_IDS = 64
 INIT_CYCLES = 64
 AXI_BYTES = 32
 ADDR_BYTES = 1 << 40
-HOST_BYTES = 1 << 20
 LATENCY_MAX = 200
 WATCHDOG_CYCLES = 4000
 
@@ -47,6 +46,15 @@ LINE_MASK = ~(LINE_BYTES - 1)
 AXI_CACHE = 0b0011
 AXI_INCR = 1
 AXI_SIZE_32B = 5
+
+# Register offsets of the host window
+REG_WIN_BASE_LO = 0x010
+REG_WIN_BASE_HI = 0x014
+REG_WIN_LIMIT_LO = 0x018
+REG_WIN_LIMIT_HI = 0x01C
+REG_WIN_CTRL = 0x020
+REG_GENERATION = 0x024
+REG_SCRUB_STATUS = 0x028
 
 # Scope engine and atomic unit presence
 SCOPE_ENGINE_BUILT = True
@@ -475,6 +483,152 @@ class DramMonitor:
         raise AssertionError(f"DRAM port {port}: B for id {bid:#x} with no write open")
 
 
+class HostMonitor:
+    """Checks the host port against the specification and records its fetches and
+    write-throughs. Addresses and write beats are taken on the block side of the latency
+    stages, responses at the host model."""
+
+    def __init__(self, env):
+        self.env = env
+        dut = env.dut
+        self.sig = {name: getattr(dut, f"block_host_{name}") for name in (
+            "arvalid", "arready", "arid", "araddr", "arlen", "arsize", "arburst", "arlock", "arcache",
+            "arprot", "arqos",
+            "awvalid", "awready", "awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache",
+            "awprot", "awqos",
+            "wvalid", "wready", "wstrb", "wlast", "wdata")}
+        for name in ("rvalid", "rready", "rid", "rresp", "rlast", "bvalid", "bready", "bid", "bresp"):
+            self.sig[name] = getattr(dut, f"host_{name}")
+        self.reads = []
+        self.writes = []
+        self.faults = []
+        self.clear()
+
+    def clear(self):
+        self.read_open = {}
+        self.write_open = deque()
+        self.write_data = deque()
+        self.write_beats = deque()
+
+    def reads_of(self, line):
+        return [entry for entry in self.reads if entry["addr"] & LINE_MASK == line]
+
+    def writes_of(self, line):
+        return [entry for entry in self.writes if entry["line"] == line]
+
+    def open_writes(self):
+        return len(self.write_open)
+
+    def _value(self, name):
+        value = self.sig[name].value
+        return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+
+    def _check(self, ok, message):
+        if not ok:
+            self.faults.append(message)
+            raise AssertionError(message)
+
+    def _common(self, prefix, where):
+        self._check(self._value(prefix + "size") == AXI_SIZE_32B, f"{where}: size is not 32 B")
+        self._check(self._value(prefix + "burst") == AXI_INCR, f"{where}: burst is not INCR")
+        self._check(self._value(prefix + "lock") == 0, f"{where}: lock set")
+        self._check(self._value(prefix + "cache") == AXI_CACHE, f"{where}: cache is not 0011")
+        self._check(self._value(prefix + "prot") == 0, f"{where}: prot set")
+        self._check(self._value(prefix + "qos") == 0, f"{where}: qos set")
+
+    def step(self, cycle):
+        if self._value("arvalid") and self._value("arready"):
+            self._read_address(cycle)
+        if self._value("awvalid") and self._value("awready"):
+            self._write_address(cycle)
+        if self._value("wvalid") and self._value("wready"):
+            self.write_beats.append((self._value("wstrb"), self._value("wdata"), self._value("wlast")))
+            self._match_write_data()
+        if self._value("rvalid") and self._value("rready"):
+            self._r_beat(cycle)
+        if self._value("bvalid") and self._value("bready"):
+            self._b_beat(cycle)
+
+    def _read_address(self, cycle):
+        beat = {"cycle": cycle, "id": self._value("arid"), "addr": self._value("araddr"),
+                "len": self._value("arlen"), "resp": [], "done": None}
+        where = f"host AR id {beat['id']:#x} addr {beat['addr']:#012x} at cycle {cycle}"
+        line = beat["addr"] & LINE_MASK
+        bank = bank_of(line)
+        beat["bank"] = bank
+        self._common("ar", where)
+        self._check(self.env.in_window(line), f"{where}: line outside the host window")
+        self._check(beat["id"] >> 5 == bank, f"{where}: ID bits 6 to 5 are not bank {bank}")
+        self._check(beat["addr"] % AXI_BYTES == 0, f"{where}: not sector aligned")
+        end = (beat["addr"] - line) // AXI_BYTES + beat["len"]
+        self._check(end <= 3, f"{where}: burst crosses the line end")
+        waiting = [entry for entry in self.write_open if entry["line"] == line]
+        self._check(not waiting, f"{where}: fetch while a write-through of the line waits for its response")
+        same_id = self.read_open.get(beat["id"])
+        if same_id:
+            self._check(same_id[0]["addr"] & LINE_MASK == line, f"{where}: ID already in use by another line")
+        beat["beats_left"] = beat["len"] + 1
+        self.read_open.setdefault(beat["id"], deque()).append(beat)
+        self.reads.append(beat)
+
+    def _write_address(self, cycle):
+        addr = self._value("awaddr")
+        line = addr & LINE_MASK
+        bank = bank_of(line)
+        entry = {"cycle": cycle, "id": self._value("awid"), "addr": addr, "line": line, "bank": bank,
+                 "strb": 0, "data": bytearray(LINE_BYTES), "beats": 0, "b_cycle": None, "bresp": None,
+                 "index": len(self.writes)}
+        where = f"host AW id {entry['id']:#x} addr {addr:#012x} at cycle {cycle}"
+        self._common("aw", where)
+        self._check(self.env.in_window(line), f"{where}: line outside the host window")
+        self._check(addr == line, f"{where}: write does not start at the line base")
+        self._check(self._value("awlen") == 3, f"{where}: write is not four beats")
+        self._check(entry["id"] == bank << 5, f"{where}: ID is not {{bank {bank}, 5'b00000}}")
+        self.write_open.append(entry)
+        self.write_data.append(entry)
+        self.writes.append(entry)
+        self._match_write_data()
+
+    def _match_write_data(self):
+        # W can run ahead of AW, so beats are matched to bursts in order
+        while self.write_beats and self.write_data:
+            strb, data, last = self.write_beats.popleft()
+            entry = self.write_data[0]
+            beat = entry["beats"]
+            entry["strb"] |= strb << (AXI_BYTES * beat)
+            for lane in range(AXI_BYTES):
+                if strb >> lane & 1:
+                    entry["data"][AXI_BYTES * beat + lane] = data >> (8 * lane) & 0xFF
+            entry["beats"] = beat + 1
+            self._check(bool(last) == (beat == 3),
+                        f"host write {entry['line']:#012x}: WLAST wrong on beat {beat + 1}")
+            if beat == 3:
+                self.write_data.popleft()
+
+    def _r_beat(self, cycle):
+        rid = self._value("rid")
+        open_reads = self.read_open.get(rid)
+        self._check(bool(open_reads), f"host R beat for id {rid:#x} with no read open at cycle {cycle}")
+        burst = open_reads[0]
+        burst["resp"].append(self._value("rresp"))
+        burst["beats_left"] -= 1
+        if burst["beats_left"] == 0:
+            burst["done"] = cycle
+            open_reads.popleft()
+            if not open_reads:
+                del self.read_open[rid]
+
+    def _b_beat(self, cycle):
+        bid = self._value("bid")
+        for entry in self.write_open:
+            if entry["id"] == bid:
+                entry["b_cycle"] = cycle
+                entry["bresp"] = self._value("bresp")
+                self.write_open.remove(entry)
+                return
+        self._check(False, f"host B for id {bid:#x} with no write open at cycle {cycle}")
+
+
 class Env:
     """Clock, reset, CU drivers, memory models and scoreboard of one test."""
 
@@ -500,9 +654,14 @@ class Env:
 
         dut.rst_n.value = 0
         dut.mem_latency.value = 0
+        dut.host_latency.value = 0
+        self.window = None
         self.hold_task = None
         self.read_hold_ports = 0
+        self.host_hold_task = None
+        self.host_holds = {"ar": False, "aw": False, "w": False}
         self._set_holds(0, 0, 0)
+        self._set_host_holds(0, 0, 0)
         for name in ("dram0", "dram1", "host"):
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
         logging.getLogger("cocotb.apb_host.apb").setLevel(logging.WARNING)
@@ -512,24 +671,31 @@ class Env:
                    reset_active_level=False, mem=self.memory)
             for port in range(N_DRAM)
         ]
+        self.host_memory = SparseMemory(ADDR_BYTES)
         self.host = AxiRam(AxiBus.from_prefix(dut, "host"), dut.clk, dut.rst_n,
-                           reset_active_level=False, size=HOST_BYTES)
+                           reset_active_level=False, mem=self.host_memory)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk, seednum=seed)
-        for ram in self.dram:
+        for ram in self.dram + [self.host]:
             self._inject_errors(ram)
 
         self.sb = Scoreboard(self.read_byte, scope_built=SCOPE_ENGINE_BUILT, atomics_built=ATOMIC_UNIT_BUILT,
                              read_error_lines=self.read_error_lines)
         self.cus = [CuDriver(self, cu) for cu in range(N_CU)]
         self.monitor = DramMonitor(self)
+        self.host_monitor = HostMonitor(self)
         self.ready_sig = dut.cu_req_ready
         self.rsp_valid_sig = dut.cu_rsp_valid
         self.idle_event = Event()
 
     # Memory
 
+    def in_window(self, addr):
+        """The line of addr lies in the host window as last programmed."""
+        return self.window is not None and self.window[0] <= addr >> 7 <= self.window[1]
+
     def read_byte(self, addr):
-        block = self.memory.segs.get(addr & ~0xFFF)
+        memory = self.host_memory if self.in_window(addr) else self.memory
+        block = memory.segs.get(addr & ~0xFFF)
         return block[addr & 0xFFF] if block is not None else 0
 
     def read_line(self, addr):
@@ -538,6 +704,54 @@ class Env:
     def fill_random(self, lines):
         for line in lines:
             self.memory.write(line & LINE_MASK, self.rng.randbytes(LINE_BYTES))
+
+    # Host memory, as the host sees it
+
+    def host_write(self, addr, data):
+        """Write host memory directly, as the host does. The scoreboard learns of it first."""
+        data = bytes(data)
+        self.sb.on_host_write(self.cycle, addr, data)
+        self.host_memory.write(addr, data)
+
+    def host_read(self, addr, length, check=True):
+        """Read host memory directly, as the host does, and check it against the scoreboard."""
+        data = self.host_memory.read(addr, length)
+        if check:
+            self.sb.check_host_read(self.cycle, addr, data)
+        return data
+
+    def host_fill_random(self, lines):
+        """Random initial bytes in host memory, before any compute unit touches the lines."""
+        for line in lines:
+            self.host_memory.write(line & LINE_MASK, self.rng.randbytes(LINE_BYTES))
+
+    # Registers
+
+    async def read_register(self, offset):
+        value = await self.apb.read(offset, error_expected=False)
+        return int.from_bytes(value, "little")
+
+    async def write_register(self, offset, value, error_expected=False):
+        await self.apb.write(offset, value, error_expected=error_expected)
+
+    async def program_window(self, base, limit):
+        """Map the lines from byte address base to the line holding limit to the host port and
+        enable the window. The window must be disabled."""
+        base &= LINE_MASK
+        limit &= LINE_MASK
+        await self.write_register(REG_WIN_BASE_LO, base & 0xFFFF_FF80)
+        await self.write_register(REG_WIN_BASE_HI, base >> 32 & 0xFF)
+        await self.write_register(REG_WIN_LIMIT_LO, limit & 0xFFFF_FF80)
+        await self.write_register(REG_WIN_LIMIT_HI, limit >> 32 & 0xFF)
+        await self.write_register(REG_WIN_CTRL, 1)
+        self.window = (base >> 7, limit >> 7)
+
+    async def disable_window(self):
+        await self.write_register(REG_WIN_CTRL, 0)
+        self.window = None
+
+    async def generation(self):
+        return await self.read_register(REG_GENERATION) & 0xF
 
     def _inject_errors(self, ram):
         env = self
@@ -575,6 +789,31 @@ class Env:
         assert 0 <= cycles <= LATENCY_MAX
         self.dut.mem_latency.value = cycles
 
+    def set_host_latency(self, cycles):
+        """Cycles each host read and write address waits in its latency stage."""
+        assert 0 <= cycles <= LATENCY_MAX
+        self.dut.host_latency.value = cycles
+
+    async def vary_host_latency(self, period, low=0, high=LATENCY_MAX):
+        rng = random.Random(self.rng.getrandbits(32))
+        while True:
+            self.set_host_latency(rng.randint(low, high))
+            for _ in range(period):
+                await RisingEdge(self.dut.clk)
+
+    def hold_host_reads(self, hold):
+        """Stop the host model from taking read addresses. The fetches the block issues wait in
+        the latency stage and stay outstanding."""
+        channel = self.host.read_if.ar_channel
+        channel.clear_pause_generator()
+        channel.pause = hold
+
+    def hold_host_write_responses(self, hold):
+        """Hold the host model's write responses. Host memory is written, the B beats wait."""
+        channel = self.host.write_if.b_channel
+        channel.clear_pause_generator()
+        channel.pause = hold
+
     async def vary_latency(self, period, low=0, high=LATENCY_MAX):
         rng = random.Random(self.rng.getrandbits(32))
         while True:
@@ -601,10 +840,15 @@ class Env:
         if self.hold_task is not None:
             self.hold_task.cancel()
             self.hold_task = None
+        if self.host_hold_task is not None:
+            self.host_hold_task.cancel()
+            self.host_hold_task = None
         if prob:
             self.hold_task = cocotb.start_soon(self._drive_holds(prob))
+            self.host_hold_task = cocotb.start_soon(self._drive_host_holds(prob))
         else:
             self._set_holds(0, 0, 0)
+            self._set_host_holds(0, 0, 0)
 
     def _set_holds(self, ar, aw, w):
         self.dut.ar_hold.value = ar | self.read_hold_ports
@@ -620,8 +864,23 @@ class Env:
             self._set_holds(bits[0] | bits[1] << 1, bits[2] | bits[3] << 1, bits[4] | bits[5] << 1)
             await RisingEdge(self.dut.clk)
 
-    def _pauses(self, prob):
-        rng = random.Random(self.rng.getrandbits(32))
+    def _set_host_holds(self, ar, aw, w):
+        dut = self.dut
+        dut.host_ar_hold.value = ar
+        dut.host_aw_hold.value = aw
+        dut.host_w_hold.value = w
+
+    async def _drive_host_holds(self, prob):
+        # Own generators, so that the DRAM stalls of a seed stay as they were before the host
+        # stages existed
+        rng = random.Random(self.seed ^ 0x4057)
+        generators = [self._pauses(prob, rng) for _ in range(3)]
+        while True:
+            self._set_host_holds(*(int(next(generator)) for generator in generators))
+            await RisingEdge(self.dut.clk)
+
+    def _pauses(self, prob, source=None):
+        rng = random.Random((source or self.rng).getrandbits(32))
         while True:
             if rng.random() < prob:
                 for _ in range(rng.randint(1, 6)):
@@ -660,6 +919,10 @@ class Env:
             cu.clear()
         await RisingEdge(self.dut.clk)
         self.monitor.clear()
+        self.host_monitor.clear()
+
+        # The window registers are reset with the block
+        self.window = None
         self.sb.on_reset(self.cycle, self.read_byte)
 
     async def reset_release(self, cycles=8):
@@ -721,6 +984,7 @@ class Env:
                         cu.step_response(cycle)
 
             self.monitor.step(cycle)
+            self.host_monitor.step(cycle)
 
             if not self.busy():
                 self.idle_event.set()
@@ -780,5 +1044,8 @@ class Env:
                       self.accepted, self.completed, self.error_beats, len(self.monitor.reads),
                       len(self.monitor.writes))
         self.log.info("scoreboard %s", self.sb.stats)
+        if self.host_monitor.reads or self.host_monitor.writes:
+            self.log.info("host reads %d, host write-throughs %d", len(self.host_monitor.reads),
+                          len(self.host_monitor.writes))
         if self.reset_faults:
             self.log.warning("reset faults, checked by the reset tests: %s", self.reset_faults[0])
