@@ -651,6 +651,203 @@ async def test_litmus_iriw(dut):
     await run_litmus(dut, 404, "IRIW", IRIW_VARIANTS, LITMUS_ROUNDS)
 
 
+# System scope: the host as a litmus thread. A host write or read acts on host memory at once,
+# in program order. Window lines keep the L2 coherent for CU stores, and one bank writes them
+# through in the order they were performed, so a host observer agrees with the compute units
+# only about locations of one bank.
+
+WINDOW_BASE = 0x80_0000_0000
+
+
+class HostLines(Lines):
+    """Fresh window lines of a wanted bank, filled in host memory."""
+
+    def take(self, bank, count=1):
+        lines = []
+        la = self.cursor[bank]
+        while len(lines) < count:
+            if bank_of(line_of(la)) == bank:
+                lines.append(line_of(la))
+            la += 1
+        self.cursor[bank] = la
+        self.env.host_fill_random(lines)
+        return lines
+
+
+@dataclass
+class SystemVariant:
+    label: str
+    threads: list
+    hosts: frozenset
+    regs: tuple
+    forbidden: frozenset
+    layout: str = "any"
+
+
+def host_writes(first, second):
+    return [Step("hst", first), Step("hst", second)]
+
+
+def host_reads(first, second, suffix=""):
+    return [Step("hld", first, reg=first + suffix), Step("hld", second, reg=second + suffix)]
+
+
+def host_text(step):
+    return f"{'host st' if step.kind == 'hst' else 'host ld'} {step.loc}"
+
+
+def describe_system(threads, hosts, layout):
+    where = {"any": "any banks", "bank": "one bank", "banks": "two banks"}[layout]
+    return f"{where}: " + " | ".join("; ".join(host_text(step) if index in hosts else str(step) for step in thread)
+                                     for index, thread in enumerate(threads))
+
+
+def mp_to_host_variant(producer):
+    threads = [store_pair("X", "F", producer), host_reads("F", "X")]
+    forbidden = frozenset({(1, 0)}) if stores_ordered(producer) else frozenset()
+    return SystemVariant(describe_system(threads, {1}, "any"), threads, frozenset({1}), ("F", "X"), forbidden)
+
+
+def mp_from_host_variant(consumer, flag_scope=Scope.SYSTEM, data_scope=Scope.WG):
+    threads = [host_writes("X", "F"), load_pair("F", "X", consumer, flag_scope, data_scope)]
+
+    # The acquire's own read of the flag comes before its generation advance
+    ordered = consumer.kind == "ld.acq" and consumer.scope == Scope.SYSTEM
+    forbidden = frozenset({(1, 0)}) if ordered else frozenset()
+    return SystemVariant(describe_system(threads, {0}, "any"), threads, frozenset({0}), ("F", "X"), forbidden)
+
+
+def iriw_host_variant(sync, first_scope, second_scope, layout):
+    threads = [[Step("st", "X")], [Step("st", "Y")], load_pair("X", "Y", sync, first_scope, second_scope, "2"),
+               host_reads("Y", "X", "3")]
+    ordered = layout == "bank" and loads_ordered(sync, second_scope)
+    forbidden = frozenset({(1, 0, 1, 0)}) if ordered else frozenset()
+    return SystemVariant(describe_system(threads, {3}, layout), threads, frozenset({3}), ("X2", "Y2", "Y3", "X3"),
+                         forbidden, layout)
+
+
+SYSTEM_MP_VARIANTS = [
+    mp_to_host_variant(NONE),
+    mp_to_host_variant(srel(SYS)),
+    mp_to_host_variant(srel(DEV)),
+    mp_to_host_variant(srel(WG)),
+    mp_to_host_variant(frel(SYS)),
+    mp_to_host_variant(frel(WG)),
+    mp_to_host_variant(far(SYS)),
+    mp_from_host_variant(NONE, SYS, SYS),
+    mp_from_host_variant(NONE, DEV, WG),
+    mp_from_host_variant(lacq(SYS), data_scope=WG),
+    mp_from_host_variant(lacq(SYS), data_scope=DEV),
+    mp_from_host_variant(lacq(SYS), data_scope=SYS),
+    mp_from_host_variant(lacq(DEV), data_scope=DEV),
+    mp_from_host_variant(facq(SYS), SYS, WG),
+]
+
+SYSTEM_IRIW_VARIANTS = [
+    iriw_host_variant(NONE, DEV, DEV, "bank"),
+    iriw_host_variant(NONE, WG, WG, "bank"),
+    iriw_host_variant(lacq(DEV), WG, WG, "bank"),
+    iriw_host_variant(lacq(SYS), WG, WG, "bank"),
+    iriw_host_variant(facq(SYS), WG, WG, "bank"),
+    iriw_host_variant(NONE, DEV, DEV, "banks"),
+    iriw_host_variant(lacq(SYS), WG, DEV, "banks"),
+]
+
+
+def system_words(slot, names, rng, layout):
+    """Words of one round: in one bank, in different banks, or either."""
+    if slot.pool is None or slot.uses % FRESH_POOL_EVERY == 0:
+        slot.refresh()
+    slot.uses += 1
+    if layout == "any":
+        layout = rng.choice(("bank", "banks"))
+    banks = rng.sample(range(N_BANK), len(names))
+    if layout == "bank":
+        banks = [banks[0]] * len(names)
+    words = {}
+    for name, bank in zip(names, banks):
+        taken = {word.line: word.sector for word in words.values()}
+        line = rng.choice(slot.pool[bank])
+        sectors = [sector for sector in range(4) if taken.get(line) != sector]
+        sector = rng.choice(sectors)
+        words[name] = Word(line, sector * SECTOR_BYTES + rng.randrange(SECTOR_BYTES // WORD_BYTES) * WORD_BYTES)
+    return words
+
+
+async def run_host_steps(env, steps, words, values, rng, start, gap):
+    await env.cycles(start)
+    result = {}
+    for step in steps:
+        word = words[step.loc]
+        if step.kind == "hst":
+            env.host_write(word.line + word.offset, values[step.loc].to_bytes(WORD_BYTES, "little"))
+        else:
+            result[step.reg] = int.from_bytes(env.host_read(word.line + word.offset, WORD_BYTES), "little")
+        if gap and rng.random() < 0.5:
+            await env.cycles(rng.randint(1, gap))
+    return result
+
+
+async def run_system_instance(env, rng, slot, variant, nonces, tally):
+    names = sorted({step.loc for thread in variant.threads for step in thread if step.loc})
+    words = system_words(slot, names, rng, variant.layout)
+    values = {name: nonces.next() for name in names}
+    cus = rng.sample(range(N_CU), N_CU)
+    orders = Counter()
+    tasks = []
+    spread = rng.choice((0, 8, 40, 120))
+    gap = rng.choice((0, 3, 10))
+    for index, thread in enumerate(variant.threads):
+        if index in variant.hosts:
+            tasks.append(cocotb.start_soon(run_host_steps(env, thread, words, values, rng, rng.randint(0, spread),
+                                                          gap)))
+            continue
+        cu = cus[index % N_CU]
+        warp = slot.warp(orders[cu])
+        orders[cu] += 1
+        tasks.append(cocotb.start_soon(run_steps(env, cu, warp, thread, words, values, rng,
+                                                 rng.randint(0, spread), gap)))
+    results = {}
+    for task in tasks:
+        results.update(await task)
+    locations = {step.reg: step.loc for thread in variant.threads for step in thread if step.reg}
+    outcome = tuple(int(results[reg] == values[locations[reg]]) for reg in variant.regs)
+    detail = ", ".join(f"{name} {word.line + word.offset:#x}={values[name]:#x}" for name, word in words.items())
+    detail += " read " + ", ".join(f"{reg}={results[reg]:#x}" for reg in variant.regs)
+    tally.add(variant, outcome, detail)
+
+
+async def run_system_litmus(dut, seed, name, variants, rounds):
+    env = await setup(dut, seed)
+    await env.program_window(WINDOW_BASE, WINDOW_BASE + (1 << 32) - LINE_BYTES)
+    rng = env.rng
+    lines = HostLines(env, WINDOW_BASE >> 7)
+    slots = [Slot(index, lines) for index in range(SLOTS)]
+    nonces = Nonces(0xB7)
+    tally = Tally(name, variants)
+    random_timing(env)
+    cocotb.start_soon(env.vary_host_latency(500, 0, 150))
+
+    for _ in range(rounds):
+        tasks = [cocotb.start_soon(run_system_instance(env, rng, slot, rng.choice(variants), nonces, tally))
+                 for slot in slots]
+        for task in tasks:
+            await task
+    await env.finish()
+    tally.report(dut._log)
+    tally.check()
+
+
+@cocotb.test()
+async def test_litmus_system_mp(dut):
+    await run_system_litmus(dut, 405, "message passing with the host", SYSTEM_MP_VARIANTS, LITMUS_ROUNDS)
+
+
+@cocotb.test()
+async def test_litmus_system_iriw(dut):
+    await run_system_litmus(dut, 406, "IRIW with a host observer", SYSTEM_IRIW_VARIANTS, LITMUS_ROUNDS)
+
+
 # Congested bank
 
 
