@@ -9,7 +9,8 @@ The top-level tests run ``rl_top`` under cocotb on Verilator. A thin wrapper,
 (``cu0_req_valid`` to ``cu3_rsp_data``), gives the DRAM and host ports the
 names cocotbext-axi looks for (``dram0_``, ``dram1_`` and ``host_`` followed by
 the plain AXI names) and the APB port the ``apb_`` names of cocotbext-apb. Each
-DRAM port reaches its AxiRam model through latency stages (``rl_axi_delay``).
+DRAM port and the host port reach their AxiRam models through latency stages
+(``rl_axi_delay``).
 
 Memory latency
 ~~~~~~~~~~~~~~
@@ -25,6 +26,11 @@ data goes through a stage with no delay, so the block can hand over a whole
 write-back while its address waits. The stages' ready outputs can be held low
 from Python (``ar_hold``, ``aw_hold``, ``w_hold``), and this is the DRAM
 backpressure the block sees.
+
+The host port has the same three stages with their own latency input
+(``host_latency``) and holds (``host_ar_hold``, ``host_aw_hold``,
+``host_w_hold``), so a test can make the host slow while DRAM is fast. The B
+and R channels of every port go straight to the models.
 
 Environment
 ~~~~~~~~~~~
@@ -53,8 +59,18 @@ scoreboard (see Reference model).
    * - AxiRam ``dram0`` and ``dram1``
      - Share one sparse memory, so a line reads the same from either model.
        Tests fill the lines they use with random bytes first
-   * - AxiRam ``host``, ``ApbMaster``
-     - Host memory and register accesses
+   * - AxiRam ``host``
+     - Host memory, a sparse memory of its own over the whole address range.
+       The test acts as the host with ``host_write`` and ``host_read``, which
+       go to that memory directly and tell the scoreboard (see Host memory)
+   * - ``HostMonitor``
+     - Checks the host port, takes addresses and write beats at the block
+       side of the latency stages, and logs every fetch and write-through with
+       its strobes, data and write response cycle
+   * - ``ApbMaster``
+     - Register accesses. ``program_window`` writes the window base, limit and
+       ``WIN_CTRL``, and the environment then takes initial values of window
+       lines from host memory
 
 Besides the scoreboard, the environment checks these rules of the interface
 specification:
@@ -66,6 +82,11 @@ specification:
   fourth beat.
 * No line is read while a write of that line is outstanding on its port, and
   an ID is reused by an outstanding read only for the same line.
+* On the host port every AR and AW lies in the window and uses AxSIZE 5, INCR,
+  AxCACHE ``0011`` and zero AxLOCK, AxPROT and AxQOS. ARID bits 6 and 5 are
+  the bank, a read starts on a sector and ends inside its line, and no line is
+  fetched while a write-through of it waits for its response. A write-through
+  is four beats from the line base with AWID ``{bank, 5'b00000}``.
 * While reset is asserted, ``o_cu_req_ready``, every RREADY and BREADY and
   PREADY are low, and ``o_cu_req_ready`` stays low for the first 64 cycles
   after reset. Every test records faults of this kind, but only the two reset
@@ -74,9 +95,10 @@ specification:
   answered for 4,000 cycles.
 
 The wrapper asserts that our CU models hold a beat stable until it is
-accepted, that the CU and DRAM ready outputs are low in reset, that the host
-port issues nothing and that ``o_irq`` stays low. ``rl_axi_delay`` asserts
-that the block holds its AXI address and write beats stable until accepted.
+accepted, that the CU and DRAM ready outputs are low in reset and that the
+host port's valid outputs are low in reset. ``rl_axi_delay`` asserts that the
+block holds its AXI address and write beats stable until accepted. The
+interrupt is left to the register tests.
 
 Knobs
 ~~~~~
@@ -106,6 +128,16 @@ Knobs
      - The latency stages of the DRAM ports in the mask take no read address,
        on top of any random stalls, so the misses of their banks stay in
        flight
+   * - ``set_host_latency(n)``, ``vary_host_latency(period, low, high)``
+     - Host latency, fixed or redrawn every ``period`` cycles
+   * - ``hold_host_reads(True)``
+     - The host model takes no read address. The block's fetches wait in the
+       latency stage and stay outstanding
+   * - ``hold_host_write_responses(True)``
+     - The host model writes its memory but holds every B beat
+   * - ``program_window(base, limit)``, ``disable_window()``
+     - Window registers over APB. ``read_register``, ``write_register`` and
+       ``generation()`` reach any register
    * - ``SCOPE_ENGINE_BUILT``, ``ATOMIC_UNIT_BUILT``
      - Module flags in ``rl_env.py``. While false, fences, non-relaxed
        accesses and atomics must get an error response
@@ -436,36 +468,96 @@ one of its loads might still be queued for its bank, which is the
 specification's one exception. Each trial load goes to a line nobody else
 uses and misses the L2, so a load is known to have been taken by its bank when
 it has answered or its line has been read from DRAM by the cycle of the last
-acknowledgment. The figure and the counts are printed in the test log, because
-the runner's target table takes lower limits only.
+acknowledgment. ``test_target_fence_latency`` records the worst delay as an
+upper-bound target figure once 500 trials were counted, and the log also shows
+how often each delay occurred.
 
-Test plan
-~~~~~~~~~
+System-scope tests
+~~~~~~~~~~~~~~~~~~
 
-These tests wait for the system-scope unit and the host window. They cover
-cases R2, R3 and R6 of the design review (Cases from a second reading of the
-plan).
+``test_system.py`` runs the block with a 4 GiB window at 512 GiB
+(``0x80_0000_0000``), programmed over APB after reset, and the host model
+behind its latency stages. Window lines start with random bytes in host
+memory. Every test also goes through the scoreboard, which judges CU loads and
+host reads with the host memory rules of the reference model. Where the
+specification's generation rules promise more than the model checks (see Host
+memory), the test checks the data itself.
+
+Two more litmus tests in ``test_litmus.py`` treat the host as a thread that
+reads and writes host memory at once, in program order, with random delays.
+Message passing runs from a CU to the host (forbidden 10 when the stores are
+ordered, since a release waits for acknowledgments and a window store is
+acknowledged only once the host holds it) and from the host to a CU (forbidden
+10 only after a system-scope load-acquire of the flag, whose own read comes
+before its generation advance). IRIW has two CU writers, a CU reader and the
+host as the second reader. Write-throughs of different banks are not ordered,
+so 1010 is forbidden only when both locations lie in one bank and the CU
+reader's loads are ordered, and the log shows how often it occurs otherwise.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - What it will do
+     - What it checks
+   * - ``test_litmus_system_mp``, ``test_litmus_system_iriw``
+     - The litmus tests above, 14 and 7 variants, 220 rounds of eleven
+       instances
+   * - ``test_system_mp_cu_to_host``
+     - 24 warps each store data (4, 32 or 64 bytes), release it with a
+       store-release, release fence or acq_rel fence (system scope in 60% of
+       rounds) and store a flag, 100 rounds each. The host polls every flag in
+       host memory at random intervals and must find data of at least the
+       flag's round
+   * - ``test_system_mp_host_to_cu``
+     - The host writes data and then a flag in 16 places, 150 rounds each. A
+       warp per place polls the flag with system-scope load-acquires, or with a
+       system load and then a system acquire fence, and loads the data at a
+       random scope. The data must be of at least the flag's round
+   * - ``test_system_write_through_order``
+     - Stores of every CU to eight shared window lines and four counters, each
+       incremented by one warp. Every answered window store or atomic has one
+       write-through with exactly its bytes, whose write response came before
+       the store's response, and stores of one CU to one line are written
+       through in acceptance order. The host never sees a counter go back, and
+       at the end the L2 copies hold what host memory holds
+   * - ``test_system_ack_after_write_response``
+     - The host holds its write responses while every CU sends window stores,
+       an atomic and a release fence. No window store, atomic or release may
+       answer until the responses flow, six times
+   * - ``test_dr09_generation_refetch``
+     - Design-review finding 9. Some sectors of a window line are cached in
+       the L2 (and an L1), the host changes one byte, a warp acquires at
+       system scope and loads the line in pieces. Every byte must match host
+       memory, and ``GENERATION`` must have moved, 120 rounds
+   * - ``test_dr07_scrub_priority``
+     - Design-review finding 7. 120 warps spin on a CAS-acquire lock in one
+       bank while another warp does 50 system acquires, loading window lines
+       of that bank between them. Every acquire answers within 3,000 cycles,
+       ``GENERATION`` steps by one each time, lock holders release and never
+       overlap
    * - ``test_system_acquire_refill_race``
-     - The host rewrites a window line that the L2 holds at the current
-       generation. While one warp's system acquire fence waits for the
-       advance, another warp of the CU loads the line at workgroup scope. The
-       first warp's workgroup load after the fence must return the host's data
+     - Second-reading case R2. The host rewrites a window line that the L2
+       holds at the current generation, and while one warp's system acquire
+       runs, twelve other warps of its CU load the line at workgroup scope. The
+       first warp's workgroup load after the acquire must return the host's
+       data, 150 rounds
    * - ``test_generation_wrap_late_fill``
-     - A host fetch is held while system acquires advance the generation and a
-       sweep passes its set, so the fill installs a retired generation. Further
-       acquires wrap the counter to that value while atomics keep the banks
-       busy, and a load of the line must miss and return the host's data
-   * - ``test_window_disable_under_traffic``
-     - Warps on several CUs poll host flags with system acquires while
-       ``WIN_CTRL`` is written to 0. The write must complete once the
-       outstanding window transactions finish, and ``ERR_STATUS`` must then be
-       readable
+     - Second-reading case R3 and the requirements' corner case. A host fetch
+       is held while 15 system acquires bring the counter to just below the
+       generation it was allocated under, and two CUs keep the line's bank busy
+       with DRAM traffic. The 16th advance must wait (``SCRUB_STATUS`` bit 8).
+       The fill is let go and the host then changes the line. After the wrap
+       a load of the line must fetch it again and return the new data, three
+       rounds
+   * - ``test_system_reset_mid_traffic``
+     - Reset with window loads, stores, atomics and system acquires in
+       flight (once with the write responses held), stores and loads valid in
+       the first cycle after reset, ``GENERATION`` and ``SCRUB_STATUS`` zero,
+       then the window programmed again and loads after a system acquire
+       matching host memory, three times
+
+The test of a window change under traffic (``WIN_CTRL`` written to 0 while
+warps poll host flags) belongs with the register and window tests.
 
 Running
 ~~~~~~~
@@ -482,8 +574,33 @@ cocotb test module in ``dv/cocotb`` in its own simulator process with
 ``+verilator+rand+reset+2``, as many at once as ``--jobs`` allows. Test names
 must be unique across the modules. It prints one line per test, the target
 figures and a closing line ``N passed, N failed``. It exits with an error when
-a test fails that is not a known failure, the build fails or no test ran. The
-log of each test is ``build/sim/tests/<test>/sim.log``.
+a test fails that is not a known failure, the build fails, no test ran or a
+target test that ran recorded no figure. The log of each test is
+``build/sim/tests/<test>/sim.log``.
+
+The target table has a line for each of the requirements' four targets, with
+the figure, its bound and PASS or MISS. A target whose test was not selected
+reads ``not run in this selection``, and one whose test ran without recording
+a figure reads ``unmeasured``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Test
+     - Bound
+   * - L2 hit bandwidth
+     - ``test_target_hit_bandwidth``
+     - At least 80% of 256 B a cycle
+   * - Miss streaming
+     - ``test_dr11_streaming_misses``
+     - At least 85% R data-busy on the worse DRAM port
+   * - Hot-address FP32 atomics
+     - ``test_target_hot_atomics``
+     - At least 0.9 atomics a cycle at one bank
+   * - Release fence latency
+     - ``test_target_fence_latency``
+     - At most 4 cycles after the last older store acknowledgment
 
 A test that is expected to fail for now is listed in
 ``dv/cocotb/known_failures.txt``, one line each with the test name, a tab and
@@ -576,10 +693,43 @@ write must not answer before the writes older than that release have answered.
 After a device- or system-scope acquire that read a release, the older writes
 of that release are must-see writes for the later loads of the acquiring warp.
 
+A release write is held in its tile while other warps of its CU pass it, so
+only the younger must-see writes of its own warp are known to follow it. Every
+such write hides it, also where a younger must-see write of another warp
+already hides that one. A release atomic is itself a held reader: writes of
+other warps of its CU accepted after it are candidates of its old value.
+
 Reset ends an epoch. Outstanding requests are forgotten, a response for one of
 them fails, and memory starts again from ``read_memory``. Initial values are
 read the first time a sector is touched, so a live view of the DRAM model can
 be passed.
+
+Host memory
+~~~~~~~~~~~
+
+The host is a second agent with its own order. ``on_host_write(cycle, addr,
+data)`` enters a host write that completed at that cycle, before the memory
+changes, so that a sector seen for the first time keeps its old value.
+``check_host_read(cycle, addr, data)`` checks bytes the host read. The host's
+writes sit in the sector history like the writes of a fifth CU.
+
+* A host read must see every host write before it and every window store or
+  atomic acknowledged by then, since the acknowledgment comes after the write
+  response. Anything not known to be older is allowed.
+* A CU load or atomic must see a host write only when a system-scope acquire of
+  its own warp responded before the load was accepted and was accepted after
+  the host write completed. Before that, any older value remains allowed.
+* A host write and a CU store follow each other in the usual way: one that
+  was answered before the other was accepted is older. So after a system
+  acquire, a host write that completed before a store was accepted is hidden
+  by it, and racing ones are both allowed.
+
+For example, the host writes ``0xAA`` at cycle 10. A device-scope load of warp
+3 may return the old value at cycle 20. If warp 3 does a system acquire fence
+accepted at cycle 11 and answered at cycle 15, its loads accepted from cycle
+16 on must return ``0xAA`` or something newer. An acquire accepted at cycle 10
+would not oblige it. Host bytes that only an unanswered atomic can explain are
+counted but not checked.
 
 Cost
 ~~~~
@@ -615,8 +765,16 @@ that only shows in these cases is not caught:
   write. Older loads of a release are not checked, because when a bank takes
   a load cannot be seen at the ports.
 
-The model does not cover the DRAM and host ports, the registers or the
-system-scope generation rules.
+* A CU load without a system-scope acquire of its warp may return any value
+  host memory held since the history began, because the model does not track
+  which generation the L2 holds.
+* After a system-scope acquire, host writes are judged from the acquire's
+  acceptance, as the specification states. The generation advance comes after
+  the acquire's own access, which lets message passing from the host promise
+  more, so those tests check the data themselves.
+
+The model does not cover the DRAM and host ports or the registers. The
+environment checks the ports as described under Environment.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -666,7 +824,13 @@ fail.
      - Every malformed case, units not built, declared and read errors
    * - Release and acquire
      - Message passing, a release seen before its older store was
-       acknowledged, a release fence answering early
+       acknowledged, a release fence answering early, a held release atomic
+       that may not read a release hidden by a younger write of its warp
+   * - Host memory
+     - A host write before and after a system acquire of the loading warp, an
+       acquire accepted with the write, another warp's acquire, host writes
+       and CU stores in order and racing, host reads of acknowledged stores
+       and atomics, reset
    * - Other
      - CU contract, reset, allowed-value queries
    * - Random
