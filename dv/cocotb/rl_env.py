@@ -537,6 +537,9 @@ class HostMonitor:
         self._check(self._value(prefix + "qos") == 0, f"{where}: qos set")
 
     def step(self, cycle):
+        # A write response in the cycle of a fetch of its line counts as returned
+        if self._value("bvalid") and self._value("bready"):
+            self._b_beat(cycle)
         if self._value("arvalid") and self._value("arready"):
             self._read_address(cycle)
         if self._value("awvalid") and self._value("awready"):
@@ -546,8 +549,6 @@ class HostMonitor:
             self._match_write_data()
         if self._value("rvalid") and self._value("rready"):
             self._r_beat(cycle)
-        if self._value("bvalid") and self._value("bready"):
-            self._b_beat(cycle)
 
     def _read_address(self, cycle):
         beat = {"cycle": cycle, "id": self._value("arid"), "addr": self._value("araddr"),
