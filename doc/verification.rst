@@ -552,9 +552,9 @@ reader's loads are ordered, and the log shows how often it occurs otherwise.
    * - ``test_system_reset_mid_traffic``
      - Reset with window loads, stores, atomics and system acquires in
        flight (once with the write responses held), stores and loads valid in
-       the first cycle after reset, ``GENERATION`` and ``SCRUB_STATUS`` zero,
-       then the window programmed again and loads after a system acquire
-       matching host memory, three times
+       the first cycle after reset, ``GENERATION`` zero, then the window
+       programmed again and loads after a system acquire matching host memory,
+       three times
 
 The test of a window change under traffic (``WIN_CTRL`` written to 0 while
 warps poll host flags) belongs with the register and window tests.

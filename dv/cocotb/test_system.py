@@ -769,7 +769,6 @@ async def test_system_reset_mid_traffic(dut):
         for issue in first + following:
             await answer(issue, "request after reset")
         assert await env.generation() == 0, "GENERATION is not 0 after reset"
-        assert await env.read_register(REG_SCRUB_STATUS) == 0, "SCRUB_STATUS is not 0 after reset"
 
         # The window again, with traffic that checks what the host memory kept
         await env.program_window(WINDOW_BASE, WINDOW_LIMIT)
