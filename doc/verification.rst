@@ -60,7 +60,8 @@ scoreboard (see Reference model).
      - Share one sparse memory, so a line reads the same from either model.
        Tests fill the lines they use with random bytes first
    * - AxiRam ``host``
-     - Host memory, a sparse memory of its own over the whole address range.
+     - Host memory, a sparse memory of its own of 1 MiB. Host addresses wrap
+       at 1 MiB, so a test keeps its window lines within 1 MiB of each other.
        The test acts as the host with ``host_write`` and ``host_read``, which
        go to that memory directly and tell the scoreboard (see Host memory)
    * - ``HostMonitor``
@@ -69,8 +70,12 @@ scoreboard (see Reference model).
        its strobes, data and write response cycle
    * - ``ApbMaster``
      - Register accesses. ``program_window`` writes the window base, limit and
-       ``WIN_CTRL``, and the environment then takes initial values of window
-       lines from host memory
+       ``WIN_CTRL`` and sets ``env.window``, from which the environment takes
+       initial values of window lines from host memory. A test that writes
+       the window registers itself sets ``env.window`` too. The monitor
+       accepts a host address that lay in any window in effect within eight
+       cycles of it, since ``env.window`` follows the register write a little
+       late
 
 Besides the scoreboard, the environment checks these rules of the interface
 specification:

@@ -34,8 +34,13 @@ WARP_IDS = 64
 INIT_CYCLES = 64
 AXI_BYTES = 32
 ADDR_BYTES = 1 << 40
+HOST_BYTES = 1 << 20
 LATENCY_MAX = 200
 WATCHDOG_CYCLES = 4000
+
+# Host port addresses are checked against every window that was in effect this many cycles
+# around them, because the environment learns of a window change after the register write
+WINDOW_SLACK = 8
 
 # 320 MHz; the high phase is rounded to whole picoseconds
 CLOCK_PS = 3125
@@ -502,9 +507,11 @@ class HostMonitor:
         self.reads = []
         self.writes = []
         self.faults = []
+        self.window_checks = deque()
         self.clear()
 
     def clear(self):
+        self.window_checks = deque()
         self.read_open = {}
         self.write_open = deque()
         self.write_data = deque()
@@ -537,6 +544,10 @@ class HostMonitor:
         self._check(self._value(prefix + "qos") == 0, f"{where}: qos set")
 
     def step(self, cycle):
+        while self.window_checks and self.window_checks[0][0] + WINDOW_SLACK < cycle:
+            issued, line, where = self.window_checks.popleft()
+            self._check(self.env.was_in_window(line, issued - WINDOW_SLACK), f"{where}: line outside the host window")
+
         # A write response in the cycle of a fetch of its line counts as returned
         if self._value("bvalid") and self._value("bready"):
             self._b_beat(cycle)
@@ -558,7 +569,7 @@ class HostMonitor:
         bank = bank_of(line)
         beat["bank"] = bank
         self._common("ar", where)
-        self._check(self.env.in_window(line), f"{where}: line outside the host window")
+        self.window_checks.append((cycle, line, where))
         self._check(beat["id"] >> 5 == bank, f"{where}: ID bits 6 to 5 are not bank {bank}")
         self._check(beat["addr"] % AXI_BYTES == 0, f"{where}: not sector aligned")
         end = (beat["addr"] - line) // AXI_BYTES + beat["len"]
@@ -581,7 +592,7 @@ class HostMonitor:
                  "index": len(self.writes)}
         where = f"host AW id {entry['id']:#x} addr {addr:#012x} at cycle {cycle}"
         self._common("aw", where)
-        self._check(self.env.in_window(line), f"{where}: line outside the host window")
+        self.window_checks.append((cycle, line, where))
         self._check(addr == line, f"{where}: write does not start at the line base")
         self._check(self._value("awlen") == 3, f"{where}: write is not four beats")
         self._check(entry["id"] == bank << 5, f"{where}: ID is not {{bank {bank}, 5'b00000}}")
@@ -656,7 +667,7 @@ class Env:
         dut.rst_n.value = 0
         dut.mem_latency.value = 0
         dut.host_latency.value = 0
-        self.window = None
+        self.window_history = [(0, None)]
         self.hold_task = None
         self.read_hold_ports = 0
         self.host_hold_task = None
@@ -672,7 +683,8 @@ class Env:
                    reset_active_level=False, mem=self.memory)
             for port in range(N_DRAM)
         ]
-        self.host_memory = SparseMemory(ADDR_BYTES)
+        # Host addresses wrap at HOST_BYTES, as in the host model
+        self.host_memory = SparseMemory(HOST_BYTES)
         self.host = AxiRam(AxiBus.from_prefix(dut, "host"), dut.clk, dut.rst_n,
                            reset_active_level=False, mem=self.host_memory)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk, seednum=seed)
@@ -690,12 +702,35 @@ class Env:
 
     # Memory
 
+    @property
+    def window(self):
+        """First and last line address of the window as last programmed, or None. Tests that
+        write the window registers themselves keep it up to date."""
+        return self.window_history[-1][1]
+
+    @window.setter
+    def window(self, lines):
+        self.window_history.append((self.cycle, lines))
+
     def in_window(self, addr):
         """The line of addr lies in the host window as last programmed."""
-        return self.window is not None and self.window[0] <= addr >> 7 <= self.window[1]
+        window = self.window
+        return window is not None and window[0] <= addr >> 7 <= window[1]
+
+    def was_in_window(self, addr, since):
+        """The line of addr lay in some window in effect from cycle since on."""
+        for index, (start, window) in enumerate(self.window_history):
+            ended = index + 1 < len(self.window_history) and self.window_history[index + 1][0] < since
+            if not ended and window is not None and window[0] <= addr >> 7 <= window[1]:
+                return True
+        return False
 
     def read_byte(self, addr):
-        memory = self.host_memory if self.in_window(addr) else self.memory
+        if self.in_window(addr):
+            memory = self.host_memory
+            addr %= HOST_BYTES
+        else:
+            memory = self.memory
         block = memory.segs.get(addr & ~0xFFF)
         return block[addr & 0xFFF] if block is not None else 0
 
@@ -712,11 +747,11 @@ class Env:
         """Write host memory directly, as the host does. The scoreboard learns of it first."""
         data = bytes(data)
         self.sb.on_host_write(self.cycle, addr, data)
-        self.host_memory.write(addr, data)
+        self.host_memory.write(addr % HOST_BYTES, data)
 
     def host_read(self, addr, length, check=True):
         """Read host memory directly, as the host does, and check it against the scoreboard."""
-        data = self.host_memory.read(addr, length)
+        data = self.host_memory.read(addr % HOST_BYTES, length)
         if check:
             self.sb.check_host_read(self.cycle, addr, data)
         return data
@@ -724,7 +759,7 @@ class Env:
     def host_fill_random(self, lines):
         """Random initial bytes in host memory, before any compute unit touches the lines."""
         for line in lines:
-            self.host_memory.write(line & LINE_MASK, self.rng.randbytes(LINE_BYTES))
+            self.host_memory.write((line & LINE_MASK) % HOST_BYTES, self.rng.randbytes(LINE_BYTES))
 
     # Registers
 
