@@ -842,6 +842,13 @@ fail.
      - Three legal runs of 1,500 cycles, one with a reset in mid-traffic, a
        relaxed run, and three faults that must be caught (stale L1 fill,
        reordered line, early release)
+   * - Random with the host
+     - The behavioural system with every line in the window: write-through
+       to host memory, random host reads and writes, and a generation that
+       system acquires advance after their own access, so that the next
+       access to an older line refetches it. Two legal runs, one with a
+       reset, and a run whose acquires never advance the generation, which
+       must be caught
 
 Run them from the repository root with
 ``python3 -m pytest -q dv/cocotb/test_model_unit.py``.

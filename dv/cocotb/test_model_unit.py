@@ -924,9 +924,13 @@ def test_allowed_values_and_watch():
 # Random traces from a behavioural system
 
 class CacheSystem:
-    """Four write-through L1s over one L2, obeying the ordering rules, with optional faults."""
+    """Four write-through L1s over one L2, obeying the ordering rules, with optional faults.
+    With host set, every line is a window line: the L2 writes stores through to host memory at
+    once, the host reads and writes that memory, and a system-scope acquire advances the
+    generation after its own access, so that the next access to an older line refetches it."""
 
-    def __init__(self, seed, cycles, lines=6, rate=0.5, fault=None, scope=True, reset_at=None):
+    def __init__(self, seed, cycles, lines=6, rate=0.5, fault=None, scope=True, reset_at=None, host=False,
+                 warps=48):
         self.rng = random.Random(seed)
         self.reset_at = reset_at
         self.cycles = cycles
@@ -939,6 +943,11 @@ class CacheSystem:
             for offset in range(LINE_BYTES):
                 self.initial[line + offset] = self.rng.randrange(4)
         self.l2 = dict(self.initial)
+        self.host = host
+        self.warps = warps
+        self.host_memory = dict(self.initial)
+        self.line_generation = {line: 0 for line in self.lines}
+        self.generation = 0
         self.l1 = [{} for _ in range(4)]
         self.invalidated = {}
         self.cleared = [-1] * 4
@@ -958,6 +967,8 @@ class CacheSystem:
         for cycle in range(self.cycles):
             if cycle == self.reset_at:
                 self.reset(cycle)
+            if self.host:
+                self.host_access(cycle)
             for cu in self.rng.sample(range(4), 4):
                 if self.rng.random() < self.rate:
                     self.issue(cycle, cu)
@@ -977,8 +988,43 @@ class CacheSystem:
         self.last_perform = {}
         self.busy = {}
         self.writes = {}
-        memory = dict(self.l2)
+        memory = dict(self.host_memory if self.host else self.l2)
+        if self.host:
+            self.l2 = dict(memory)
+            self.line_generation = {line: 0 for line in self.lines}
+            self.generation = 0
         self.sb.on_reset(cycle, lambda addr: memory.get(addr, 0))
+
+    # Host
+
+    def host_access(self, cycle):
+        rng = self.rng
+        roll = rng.random()
+        addr = rng.choice(self.lines) + rng.randrange(LINE_BYTES - 8)
+        length = rng.randint(1, 8)
+        if roll < 0.08:
+            data = bytes(rng.randrange(4) for _ in range(length))
+            self.sb.on_host_write(cycle, addr, data)
+            for index, value in enumerate(data):
+                self.host_memory[addr + index] = value
+        elif roll < 0.16:
+            self.sb.check_host_read(cycle, addr, bytes(self.host_memory[addr + index] for index in range(length)))
+
+    def refetch(self, line):
+        """A line of an older generation is cleared and fetched from host memory."""
+        if self.line_generation[line] != self.generation:
+            for offset in range(LINE_BYTES):
+                self.l2[line + offset] = self.host_memory[line + offset]
+            self.line_generation[line] = self.generation
+
+    def advance(self):
+        if self.fault != "no generation":
+            self.generation += 1
+
+    def write_l2(self, addr, value):
+        self.l2[addr] = value
+        if self.host:
+            self.host_memory[addr] = value
 
     # Requests
 
@@ -988,11 +1034,12 @@ class CacheSystem:
         roll = rng.random()
         sem = Sem.RELAXED
         if self.scope and roll < 0.05:
+            scopes = [Scope.WG, Scope.DEVICE, Scope.SYSTEM] if self.host else [Scope.WG, Scope.DEVICE]
             return fence(warp, tag, sem=rng.choice([Sem.RELEASE, Sem.ACQUIRE, Sem.ACQ_REL]),
-                         scope=rng.choice([Scope.WG, Scope.DEVICE]))
+                         scope=rng.choice(scopes))
         if roll < 0.5:
             scope = rng.choice([Scope.WG, Scope.WG, Scope.DEVICE, Scope.SYSTEM])
-            if self.scope and scope != Scope.WG and rng.random() < 0.1:
+            if self.scope and scope != Scope.WG and rng.random() < (0.3 if self.host else 0.1):
                 sem = Sem.ACQUIRE
             return load(warp, tag, addr=line, sectors=rng.randrange(1, 16), scope=scope, sem=sem)
         if roll < 0.8:
@@ -1019,7 +1066,7 @@ class CacheSystem:
                       addr=line, scope=rng.choice([Scope.WG, Scope.DEVICE]), sem=sem)
 
     def issue(self, cycle, cu):
-        free = [warp for warp in range(48) if self.busy.get((cu, warp), -1) < cycle]
+        free = [warp for warp in range(self.warps) if self.busy.get((cu, warp), -1) < cycle]
         if not free:
             return
         warp = self.rng.choice(free)
@@ -1064,10 +1111,12 @@ class CacheSystem:
 
     def perform(self, cu, accept, req, respond):
         line = req.line()
+        if self.host:
+            self.refetch(line)
         if req.op == Op.STORE:
             for offset in range(LINE_BYTES):
                 if req.be >> offset & 1:
-                    self.l2[line + offset] = req.data[offset]
+                    self.write_l2(line + offset, req.data[offset])
             self.schedule(respond, 2, lambda: self.beat(cu, respond, req, 0, 1, bytes(BEAT_BYTES)))
             return
         if req.op == Op.ATOMIC:
@@ -1078,7 +1127,9 @@ class CacheSystem:
             compare = int.from_bytes(req.data[offset ^ 32:(offset ^ 32) + size], "little")
             new = atomic_result(req.aop, size, old, operand, compare)
             for index in range(size):
-                self.l2[line + offset + index] = new >> (8 * index) & 0xFF
+                self.write_l2(line + offset + index, new >> (8 * index) & 0xFF)
+            if self.host and req.sem in (Sem.ACQUIRE, Sem.ACQ_REL) and req.scope == Scope.SYSTEM:
+                self.advance()
             data = bytearray(self.rng.randbytes(BEAT_BYTES))
             data[offset % 64:offset % 64 + size] = old.to_bytes(size, "little")
             self.schedule(respond, 2, lambda: self.finish(cu, respond, req, offset // 64, bytes(data)))
@@ -1098,6 +1149,8 @@ class CacheSystem:
                 if req.scope == Scope.WG and (fresh or self.fault == "stale fill"):
                     self.l1[cu][base] = chunk
             data[SECTOR_BYTES * sector:SECTOR_BYTES * (sector + 1)] = chunk
+        if self.host and req.sem == Sem.ACQUIRE and req.scope == Scope.SYSTEM:
+            self.advance()
         halves = req.halves()
         for index, half in enumerate(halves):
             cycle = respond - len(halves) + 1 + index
@@ -1115,6 +1168,8 @@ class CacheSystem:
         self.beat(cu, cycle, req, half, 1, data)
 
     def respond_fence(self, cu, req, cycle):
+        if self.host and req.sem != Sem.RELEASE and req.scope == Scope.SYSTEM:
+            self.advance()
         if req.sem != Sem.RELEASE and req.scope != Scope.WG:
             self.l1[cu].clear()
             self.cleared[cu] = cycle
@@ -1148,3 +1203,21 @@ def test_random_legal_trace_relaxed_only():
 def test_random_faulty_trace_caught(fault):
     with pytest.raises(AssertionError):
         CacheSystem(5, cycles=3000, lines=3, rate=0.8, fault=fault).run()
+
+
+@pytest.mark.parametrize("seed", [21, 22])
+def test_random_legal_host_trace(seed):
+    stats = CacheSystem(seed, cycles=1500, rate=0.6, host=True, warps=6).run()
+    assert stats["host_writes"] > 50
+    assert stats["host_bytes_checked"] > 200
+    assert stats["loads_checked"] > 1000
+
+
+def test_random_legal_host_trace_with_reset():
+    stats = CacheSystem(23, cycles=1500, rate=0.8, reset_at=700, host=True, warps=6).run()
+    assert stats["resets"] == 1
+
+
+def test_random_host_trace_without_generation_caught():
+    with pytest.raises(AssertionError, match="allowed"):
+        CacheSystem(24, cycles=3000, lines=3, rate=0.8, fault="no generation", host=True, warps=4).run()
