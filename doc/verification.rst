@@ -91,7 +91,8 @@ specification:
   AxCACHE ``0011`` and zero AxLOCK, AxPROT and AxQOS. ARID bits 6 and 5 are
   the bank, a read starts on a sector and ends inside its line, and no line is
   fetched while a write-through of it waits for its response. A write-through
-  is four beats from the line base with AWID ``{bank, 5'b00000}``.
+  is four beats from the line base with AWID ``{bank, 5'b00000}``. No window
+  line is read from DRAM once the window has been in place for eight cycles.
 * While reset is asserted, ``o_cu_req_ready``, every RREADY and BREADY and
   PREADY are low, and ``o_cu_req_ready`` stays low for the first 64 cycles
   after reset. Every test records faults of this kind, but only the two reset
@@ -506,7 +507,8 @@ reader's loads are ordered, and the log shows how often it occurs otherwise.
      - What it checks
    * - ``test_litmus_system_mp``, ``test_litmus_system_iriw``
      - The litmus tests above, 14 and 7 variants, 220 rounds of eleven
-       instances
+       instances. Their window stores also go through the write-through
+       check of ``test_system_write_through_order``
    * - ``test_system_mp_cu_to_host``
      - 24 warps each store data (4, 32 or 64 bytes), release it with a
        store-release, release fence or acq_rel fence (system scope in 60% of

@@ -388,6 +388,8 @@ class DramMonitor:
         self._check(self._field(prefix + "qos", port, 4) == 0, f"{where}: qos set")
         self._check(beat["id"] >> 5 == bank & 1, f"{where}: ID bit 5 is not bank bit 0")
         if kind == "read":
+            self._check(not self.env.settled_in_window(line, cycle - WINDOW_SLACK),
+                        f"{where}: read of a window line from DRAM")
             self._check(beat["addr"] % AXI_BYTES == 0, f"{where}: not sector aligned")
             self._check(beat["len"] <= 3, f"{where}: length {beat['len']} beyond one line")
             end = (beat["addr"] - line) // AXI_BYTES + beat["len"]
@@ -724,6 +726,10 @@ class Env:
             if not ended and window is not None and window[0] <= addr >> 7 <= window[1]:
                 return True
         return False
+
+    def settled_in_window(self, addr, since):
+        """The line of addr lies in the window, which has not changed from cycle since on."""
+        return self.window_history[-1][0] < since and self.in_window(addr)
 
     def read_byte(self, addr):
         if self.in_window(addr):

@@ -8,6 +8,7 @@ from cocotb.triggers import Event, RisingEdge
 
 from rl_env import INIT_CYCLES, Env, blocks_warp, fence, line_of, load, record_figure, store
 from rl_types import LINE_BYTES, N_BANK, N_CU, SECTOR_BYTES, Scope, Sem, bank_of
+from test_system import WriteThroughs
 
 WORD_BYTES = 4
 WORD_MASK = (1 << WORD_BYTES) - 1
@@ -825,6 +826,7 @@ async def run_system_litmus(dut, seed, name, variants, rounds):
     slots = [Slot(index, lines) for index in range(SLOTS)]
     nonces = Nonces(0xB7)
     tally = Tally(name, variants)
+    write_throughs = WriteThroughs(env)
     random_timing(env)
     cocotb.start_soon(env.vary_host_latency(500, 0, 150))
 
@@ -836,6 +838,7 @@ async def run_system_litmus(dut, seed, name, variants, rounds):
     await env.finish()
     tally.report(dut._log)
     tally.check()
+    write_throughs.check()
 
 
 @cocotb.test()
