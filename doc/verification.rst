@@ -538,14 +538,14 @@ reader's loads are ordered, and the log shows how often it occurs otherwise.
        memory, and ``GENERATION`` must have moved, 120 rounds
    * - ``test_dr07_scrub_priority``
      - Design-review finding 7. 120 warps spin on a CAS-acquire lock in one
-       bank while another warp does 50 system acquires, loading window lines
-       of that bank between them. Every acquire answers within 3,000 cycles,
+       bank while three warps of another CU take turns at 50 system acquires,
+       loading window lines of that bank between them. Every acquire answers within 3,000 cycles,
        ``GENERATION`` steps by one each time, lock holders release and never
        overlap
    * - ``test_system_acquire_refill_race``
      - Second-reading case R2. The host rewrites a window line that the L2
        holds at the current generation, and while one warp's system acquire
-       runs, twelve other warps of its CU load the line at workgroup scope. The
+       runs, twenty other warps of its CU load the line at workgroup scope. The
        first warp's workgroup load after the acquire must return the host's
        data, 150 rounds
    * - ``test_generation_wrap_late_fill``

@@ -555,8 +555,8 @@ async def test_dr09_generation_refetch(dut):
 
 @cocotb.test()
 async def test_dr07_scrub_priority(dut):
-    """Warps spin on a CAS-acquire lock in one bank, so its pipeline is never idle, while another
-    warp performs system acquires past a full turn of the generation counter."""
+    """Warps spin on a CAS-acquire lock in one bank, so its pipeline is never idle, while other
+    warps perform system acquires, one after another, past three turns of the generation counter."""
     env = await system_setup(dut, 907, host_latency=20)
     rng = env.rng
     bank = rng.randrange(N_BANK)
@@ -591,7 +591,7 @@ async def test_dr07_scrub_priority(dut):
     for index in range(3 * N_GENERATION + 2):
         # Window lines of the busy bank are cached under every generation, so the sweeps have work
         await window_load(env, N_CU - 1, 1, rng.choice(cached), rng.randint(1, 15))
-        await system_acquire(env, N_CU - 1, 0, rng=rng)
+        await system_acquire(env, N_CU - 1, 2 * (index % 3), rng=rng)
         acquires += 1
         generations.append(await env.generation())
     stop.set()
@@ -629,9 +629,9 @@ async def test_system_acquire_refill_race(dut):
         refills = [env.submit(cu, load(8 + index, line, scope=Scope.WG, sectors=sectors)) for index in range(4)]
         await env.cycles(rng.randint(0, 12))
         acquire = cocotb.start_soon(system_acquire(env, cu, 0, rng=rng))
-        for index in range(4, 12):
+        for index in range(4, 20):
             refills.append(env.submit(cu, load(8 + index, line, scope=Scope.WG, sectors=sectors)))
-            await env.cycles(rng.randint(0, 3))
+            await env.cycles(rng.randint(0, 4))
         await acquire
         data = await window_load(env, cu, 0, line, sectors, Scope.WG)
         compare_sectors(data, expected, sectors, f"round {round_index} line {line:#012x}")
