@@ -719,7 +719,7 @@ def random_request(rng, warp, line, atomics=True):
 def traffic_lines(base):
     hot = lines_from(base, 6)
     spread = []
-    for line in lines_from(base + 0x400, 2):
+    for line in lines_from(base + 0x400, 4):
         spread += [line] + l2_set_mates(line, 19)
     return hot, spread
 
@@ -753,11 +753,15 @@ async def test_counters_random(dut):
     for bank, count in enumerate(log.atomics_per_bank()):
         expected[f"ATOMICS{bank}"] = count
     compare_counters(values, expected, "idle clear to idle freeze")
-    assert sum(expected[f"DRAM_W_BEATS{port}"] for port in range(N_DRAM)) > 0, "no write-back in the traffic"
+    env.log.info("counters after the idle phase: %s", values)
+    for name in expected:
+        assert expected[name], f"the traffic made no {name} event"
 
     # Release wait against the waits seen at the CU ports
     wait_max = await mon.read(RELEASE_WAIT_MAX)
     lower, upper = log.release_bounds()
+    env.log.info("RELEASE_WAIT_MAX %d; longest wait for older acknowledgments %d, longest release %d",
+                 wait_max, lower, upper)
     assert max(0, lower - RELEASE_SLACK) <= wait_max <= upper, (
         f"RELEASE_WAIT_MAX {wait_max}, expected between {max(0, lower - RELEASE_SLACK)} (older acknowledgments) "
         f"and {upper} (longest release acceptance to response)")
