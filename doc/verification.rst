@@ -676,3 +676,128 @@ fail.
 
 Run them from the repository root with
 ``python3 -m pytest -q dv/cocotb/test_model_unit.py``.
+
+Register and host window tests
+------------------------------
+
+``test_registers.py`` and ``test_window.py`` check the register block, the
+error capture, the counters and the host window at the top, from the
+Registers and Host port and system scope sections of the interface
+specification. Their expected values come from those sections and from our
+own port monitor, never from the design.
+
+Port monitor
+~~~~~~~~~~~~
+
+A monitor in ``test_registers.py`` numbers the rising edges and samples at
+each one the APB port, ``o_irq`` and every event a counter counts: response
+beats per CU port, and R and W handshakes per DRAM port at the block side of
+the latency stages. It keeps a running total of each, so the events between
+any two edges are known exactly. An APB transfer is recorded with its setup
+edge, the edge that ends it, its access cycles, PSLVERR and PRDATA. The
+monitor checks that PRDATA is zero on every write and every refused access,
+and each access helper checks PSLVERR against the register map and that the
+access took one access cycle (a ``WIN_CTRL`` write two or more).
+
+The counter rules then become edge arithmetic. For example, after a
+``CLEAR`` that ends at edge C and a ``FREEZE`` that ends at edge F, a counter
+must read the events at edges C+1 to F-1, and a live read whose setup cycle
+ends at edge S includes the events up to edge S-2. Moving either bound by one
+edge makes the test fail, which we tried once to be sure the check is exact.
+
+Window tests
+~~~~~~~~~~~~
+
+The reference model knows only DRAM, so the window tests keep requests to
+their window lines away from the scoreboard and check those responses
+themselves, from the host and DRAM images they wrote. Requests to other lines
+still go through the scoreboard. A host monitor records every host read and
+write with its edge and checks that each names a line of the window in force
+when it was issued, that no host read or write is outstanding when a
+``WIN_CTRL`` write ends, and that the host port stays quiet once the window
+is off. Host errors are injected in the host model. A read error answers
+every beat of a line with SLVERR. A write error answers with SLVERR and
+leaves host memory unchanged, so only the L2 holds the written bytes.
+``WIN_CTRL`` writes run under a watchdog of 3,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``test_register_map``
+     - The software header against the register map, reset values, PSLVERR
+       with zero PRDATA on every unmapped word address and on the three
+       unaligned addresses beside every register, refused writes to
+       read-only registers, 300 random byte-strobed writes to the window and
+       interrupt-enable registers with the reserved bits, ``CNT_CTRL`` and
+       ``ERR_STATUS`` writes with nothing logged
+   * - ``test_window_registers``
+     - Six rounds of enabling and disabling the window beside DRAM traffic.
+       Both writes are held for at least two access cycles, base and limit
+       writes are refused while enabled, and a ``WIN_CTRL`` write without
+       PSTRB bit 0 changes nothing and is not held
+   * - ``test_error_capture``
+     - A malformed request above 4 GiB, then a DRAM read error. The first
+       capture is kept until the last bit is cleared, then reads 0. A DRAM
+       read error and a write-back error captured alone with their line
+       addresses, and malformed requests at all four tiles in one cycle,
+       where tile 0 is captured
+   * - ``test_error_irq``
+     - ``o_irq`` changes exactly one cycle after an ``IRQ_ENABLE`` write and
+       an ``ERR_STATUS`` clear, stays low without a matching enable bit, and
+       is high one cycle after a status read shows a new error
+   * - ``test_counters_random``
+     - 2,500 random requests between a ``CLEAR`` and a ``FREEZE`` written
+       while idle, with every counter exact, including the atomics per bank.
+       Then 2,500 requests without atomics, with a live read of each counter,
+       a ``CLEAR``, a ``FREEZE`` and a release all in mid-traffic, and
+       ``CLEAR`` with ``FREEZE`` together
+   * - ``test_counter_coherent_read``
+     - High words return the shadow taken with the last low read, and two
+       reads of ``CYCLES`` differ by the cycles between their setup cycles
+   * - ``test_dr10_window_move``
+     - Design-review finding 10, both ways. A window line with a
+       write-through is left behind by a move of the window: a load must
+       return DRAM data, and a partial store written back by eviction must
+       put only DRAM data and the store into DRAM. A dirty DRAM line is then
+       covered by the window: a load must return host data, the dirty bytes
+       must reach DRAM and not the host, and a later store must reach the
+       host and not DRAM
+   * - ``test_window_disable_under_traffic``
+     - Design-review case R6. Three CUs poll 16 window lines with
+       system-scope acquire loads and store to them while the window is
+       switched off and on six times. Every ``WIN_CTRL`` write ends under the
+       watchdog, no request is lost or answered with ``err``, and every
+       loaded byte is one that the host, the DRAM or a store held
+   * - ``test_window_host_errors``
+     - A host read error answers four loads of any scope and an atomic with
+       one error beat each and logs ``HOST_READ`` with the line address. A
+       write error on a store's and on an atomic's write-through sets
+       ``err`` in its response and logs ``HOST_WRITE``, and the L2 keeps the
+       written bytes
+   * - ``test_generation_advance``
+     - 40 system-scope acquires of every kind, one at a time, each advancing
+       ``GENERATION`` by one modulo 16, with requests that must not advance
+       it in between. Then 120 overlapping acquires. ``SCRUB_STATUS``, read
+       throughout, must show a sweep, because values were reused
+
+What these tests do not check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some rules cannot be seen at the ports, or only loosely:
+
+* When a unit reports an error is not visible, so the status is read a few
+  cycles after the error response. An error reported in the cycle of a clear,
+  and the capture order between tiles, banks and the system-scope unit when
+  they report in one cycle, are not checked. Only the order among tiles is.
+* Counts stay far below 2^32, so every high word reads 0 and the wrap case of
+  the coherent read is never reached.
+* The specification measures a release wait inside the scope engine. We
+  check that ``RELEASE_WAIT_MAX`` lies between the longest wait of a release
+  for its warp's older acknowledgments, less 8 cycles for the path into the
+  engine, and the longest time from acceptance to response of any release.
+  Whether ``FREEZE`` holds it is not specified, so it is not checked.
+* Whether the cycle that first samples reset released counts in ``CYCLES``
+  is not specified, so the first read after reset may be one lower.
+* ``SCRUB_STATUS`` bit 8 and a sweep's length are only logged.
