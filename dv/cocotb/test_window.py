@@ -178,8 +178,8 @@ async def held_write(env, mon, host, addr, data):
 
 async def set_window(env, mon, host, first, last, enable=True):
     """Disable, program lines first to last and enable again. Returns the enabling write."""
-    await held_write(env, mon, host, WIN_CTRL, 0)
-    host.changes.append((mon.transfers[-1].end, False, first, last))
+    transfer = await held_write(env, mon, host, WIN_CTRL, 0)
+    host.changes.append((transfer.end, False, first, last))
     await mon.write(WIN_BASE_LO, (first << 7) & WIN_LO_MASK)
     await mon.write(WIN_BASE_HI, first >> 25)
     await mon.write(WIN_LIMIT_LO, (last << 7) & WIN_LO_MASK)
