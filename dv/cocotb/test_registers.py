@@ -44,7 +44,6 @@ CAUSE_DRAM_WB = 3
 CAUSE_HOST_READ = 4
 CAUSE_HOST_WRITE = 5
 
-N_COUNTERS = 13
 
 
 def cu_beats(cu):
@@ -94,9 +93,6 @@ for number, name in enumerate(COUNTER_NAMES):
 # Events and reads on the port are exact, but the specification places the release wait
 # inside the scope engine, so its start can trail acceptance by a few pipeline stages
 RELEASE_SLACK = 8
-
-# A held WIN_CTRL write must end within this many access cycles
-HELD_LIMIT = 2000
 
 
 def name_of(offset):

@@ -23,7 +23,6 @@ from test_registers import (
 )
 from test_top import l2_set_mates, lines_from, random_store
 
-FULL_LINE = (1 << LINE_BYTES) - 1
 HOST_BYTES = 1 << 20
 
 # A held WIN_CTRL write must end this many cycles after its setup cycle at the latest
