@@ -44,9 +44,12 @@ class HostMonitor:
         self.env = env
         self.mon = mon
         dut = env.dut
-        self.sig = {name: getattr(dut, f"host_{name}") for name in (
-            "arvalid", "arready", "araddr", "arlen", "rvalid", "rready", "rlast",
-            "awvalid", "awready", "awaddr", "awlen", "bvalid", "bready", "bresp")}
+        # Addresses at the block side of any host latency stage
+        side = "block_host_" if hasattr(dut, "block_host_arvalid") else "host_"
+        self.sig = {name: getattr(dut, side + name) for name in (
+            "arvalid", "arready", "araddr", "awvalid", "awready", "awaddr")}
+        for name in ("rvalid", "rready", "rlast", "bvalid", "bready", "bresp"):
+            self.sig[name] = getattr(dut, f"host_{name}")
         self.reads = []
         self.writes = []
         self.r_last = 0
@@ -179,6 +182,8 @@ async def set_window(env, mon, host, first, last, enable=True):
     """Disable, program lines first to last and enable again. Returns the enabling write."""
     transfer = await held_write(env, mon, host, WIN_CTRL, 0)
     host.changes.append((transfer.end, False, first, last))
+    # The environment keeps its own copy of the window for its host checks
+    env.window = None
     await mon.write(WIN_BASE_LO, (first << 7) & WIN_LO_MASK)
     await mon.write(WIN_BASE_HI, first >> 25)
     await mon.write(WIN_LIMIT_LO, (last << 7) & WIN_LO_MASK)
@@ -187,6 +192,7 @@ async def set_window(env, mon, host, first, last, enable=True):
         return None
     transfer = await held_write(env, mon, host, WIN_CTRL, 1)
     host.changes.append((transfer.end, True, first, last))
+    env.window = (first, last)
     return transfer
 
 
@@ -194,6 +200,7 @@ async def disable_window(env, mon, host):
     transfer = await held_write(env, mon, host, WIN_CTRL, 0)
     _, _, first, last = host.changes[-1]
     host.changes.append((transfer.end, False, first, last))
+    env.window = None
     return transfer
 
 
@@ -389,6 +396,7 @@ async def test_window_disable_under_traffic(dut):
         assert not late, f"host transfers after the window was disabled: {late[:4]}"
         transfer = await held_write(env, mon, host, WIN_CTRL, 1)
         host.changes.append((transfer.end, True, la_first, la_last))
+        env.window = (la_first, la_last)
     running = False
     await env.drain()
     env.log.info("WIN_CTRL writes held for %s access cycles", held)
