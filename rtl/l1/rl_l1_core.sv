@@ -74,137 +74,137 @@ module rl_l1_core
   typedef logic [2:0] plru_t;
 
   // Tile state in flops
-  logic     [  L1_SETS-1:0][ L1_WAYS-1:0][N_SECTOR-1:0] valid_r;
-  logic     [  L1_SETS-1:0][ L1_WAYS-1:0][N_SECTOR-1:0] valid_nxt;
-  plru_t    [  L1_SETS-1:0]                             plru_r;
+  logic        [  L1_SETS-1:0][ L1_WAYS-1:0][N_SECTOR-1:0] valid_r;
+  logic        [  L1_SETS-1:0][ L1_WAYS-1:0][N_SECTOR-1:0] valid_nxt;
+  plru_t       [  L1_SETS-1:0]                             plru_r;
 
   // P0
-  logic                                                 rep_valid;
-  logic     [L1_MSHR_W-1:0]                             rep_idx;
-  logic     [   WARP_W-1:0]                             rep_warp;
-  logic     [    TAG_W-1:0]                             rep_tag;
-  logic     [ N_SECTOR-1:0]                             rep_sectors;
-  logic     [ N_SECTOR-1:0]                             rep_err;
-  logic     [  LADDR_W-1:0]                             rep_laddr;
-  logic     [ L1_WAY_W-1:0]                             rep_way;
-  logic                                                 rep_last;
-  logic                                                 rep_ok;
-  logic                                                 rep_take;
-  logic                                                 req_wants_rsp;
-  logic                                                 rsp_room;
-  logic     [RSP_CNT_W-1:0]                             rsp_count;
-  logic                                                 p1_open;
-  logic                                                 cu_take;
-  logic                                                 tag_re;
-  logic                                                 park_valid_r;
-  cu_req_t                                              park_r;
-  logic                                                 park_epoch_r;
-  logic                                                 park_take;
-  cu_req_t                                              p0_req;
-  logic                                                 p0_epoch;
-  cu_req_t                                              rep_req;
+  logic                                                    rep_valid;
+  logic        [L1_MSHR_W-1:0]                             rep_idx;
+  logic        [   WARP_W-1:0]                             rep_warp;
+  logic        [    TAG_W-1:0]                             rep_tag;
+  logic        [ N_SECTOR-1:0]                             rep_sectors;
+  logic        [ N_SECTOR-1:0]                             rep_err;
+  logic        [  LADDR_W-1:0]                             rep_laddr;
+  logic        [ L1_WAY_W-1:0]                             rep_way;
+  logic                                                    rep_last;
+  logic                                                    rep_ok;
+  logic                                                    rep_take;
+  logic                                                    req_wants_rsp;
+  logic                                                    rsp_room;
+  logic        [RSP_CNT_W-1:0]                             rsp_count;
+  logic                                                    p1_open;
+  logic                                                    cu_take;
+  logic                                                    tag_re;
+  logic                                                    park_valid_r;
+  cu_req_hdr_t                                             park_hdr_r;
+  logic                                                    park_epoch_r;
+  logic                                                    park_take;
+  cu_req_t                                                 p0_req;
+  logic                                                    p0_epoch;
+  cu_req_t                                                 rep_req;
 
   // P1
-  logic                                                 p1_valid_r;
-  logic                                                 p1_first_r;
-  logic                                                 p1_replay_r;
-  cu_req_t                                              p1_req_r;
-  logic                                                 p1_epoch_r;
-  logic     [L1_MSHR_W-1:0]                             p1_rep_idx_r;
-  logic     [ L1_WAY_W-1:0]                             p1_rep_way_r;
-  logic     [ N_SECTOR-1:0]                             p1_rep_err_r;
-  logic                                                 p1_rep_last_r;
-  tag_row_t                                             tag_rdata;
+  logic                                                    p1_valid_r;
+  logic                                                    p1_first_r;
+  logic                                                    p1_replay_r;
+  cu_req_t                                                 p1_req_r;
+  logic                                                    p1_epoch_r;
+  logic        [L1_MSHR_W-1:0]                             p1_rep_idx_r;
+  logic        [ L1_WAY_W-1:0]                             p1_rep_way_r;
+  logic        [ N_SECTOR-1:0]                             p1_rep_err_r;
+  logic                                                    p1_rep_last_r;
+  tag_row_t                                                tag_rdata;
   // The row is padded to the two 64-bit macro columns it occupies anyway
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [TAG_RAM_W-1:0]                             tag_ram_rdata;
+  logic        [TAG_RAM_W-1:0]                             tag_ram_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
-  tag_row_t                                             tags_held_r;
-  tag_row_t                                             tags_now;
-  logic                                                 tag_wr_valid_r;
-  logic     [ L1_SET_W-1:0]                             tag_wr_set_r;
-  logic     [ L1_WAY_W-1:0]                             tag_wr_way_r;
-  logic     [ L1_TAG_W-1:0]                             tag_wr_tag_r;
+  tag_row_t                                                tags_held_r;
+  tag_row_t                                                tags_now;
+  logic                                                    tag_wr_valid_r;
+  logic        [ L1_SET_W-1:0]                             tag_wr_set_r;
+  logic        [ L1_WAY_W-1:0]                             tag_wr_way_r;
+  logic        [ L1_TAG_W-1:0]                             tag_wr_tag_r;
 
-  logic     [  LADDR_W-1:0]                             p1_laddr;
-  logic     [ L1_SET_W-1:0]                             p1_set;
-  logic     [ L1_TAG_W-1:0]                             p1_tag;
-  logic     [ N_SECTOR-1:0]                             p1_sectors;
-  logic                                                 p1_wants_rsp;
-  logic                                                 p1_wg_load;
-  logic                                                 p1_forward;
-  logic     [  L1_WAYS-1:0]                             tag_eq;
-  logic     [  L1_WAYS-1:0]                             present;
-  logic     [  L1_WAYS-1:0][N_SECTOR-1:0]               line_valid;
-  logic                                                 hit_any;
-  logic     [ L1_WAY_W-1:0]                             hit_way;
-  logic     [ N_SECTOR-1:0]                             missing;
-  logic                                                 p1_hit;
-  logic                                                 p1_read;
-  logic     [ L1_WAY_W-1:0]                             read_way;
-  logic                                                 read_conflict;
-  logic     [  L1_WAYS-1:0]                             reserved;
-  logic     [  L1_WAYS-1:0]                             usable_ways;
-  logic     [  L1_WAYS-1:0]                             empty_ways;
-  logic     [ L1_WAY_W-1:0]                             victim;
-  logic     [ L1_WAY_W-1:0]                             alloc_way;
-  logic                                                 alloc_new_line;
-  logic                                                 way_ok;
-  logic                                                 look_busy;
-  logic     [ L1_WAY_W-1:0]                             look_way;
-  logic                                                 look_merge;
-  logic                                                 look_full;
-  logic                                                 mshr_free;
-  logic     [L1_MSHR_W-1:0]                             mshr_free_idx;
-  logic                                                 p1_alloc_try;
-  logic                                                 p1_hold;
-  logic                                                 p1_stall;
-  logic                                                 p1_park;
-  logic                                                 p1_fire;
-  logic                                                 do_alloc;
-  logic                                                 do_merge;
-  logic                                                 do_inval;
-  logic                                                 do_retire;
-  logic                                                 xq_push;
-  logic                                                 xq_full;
-  xreq_t                                                xq_req;
-  logic     [   BANK_W-1:0]                             xq_bank;
-  logic     [     XQ_W-1:0]                             xq_head;
-  logic                                                 xq_empty;
-  logic                                                 xq_pop;
+  logic        [  LADDR_W-1:0]                             p1_laddr;
+  logic        [ L1_SET_W-1:0]                             p1_set;
+  logic        [ L1_TAG_W-1:0]                             p1_tag;
+  logic        [ N_SECTOR-1:0]                             p1_sectors;
+  logic                                                    p1_wants_rsp;
+  logic                                                    p1_wg_load;
+  logic                                                    p1_forward;
+  logic        [  L1_WAYS-1:0]                             tag_eq;
+  logic        [  L1_WAYS-1:0]                             present;
+  logic        [  L1_WAYS-1:0][N_SECTOR-1:0]               line_valid;
+  logic                                                    hit_any;
+  logic        [ L1_WAY_W-1:0]                             hit_way;
+  logic        [ N_SECTOR-1:0]                             missing;
+  logic                                                    p1_hit;
+  logic                                                    p1_read;
+  logic        [ L1_WAY_W-1:0]                             read_way;
+  logic                                                    read_conflict;
+  logic        [  L1_WAYS-1:0]                             reserved;
+  logic        [  L1_WAYS-1:0]                             usable_ways;
+  logic        [  L1_WAYS-1:0]                             empty_ways;
+  logic        [ L1_WAY_W-1:0]                             victim;
+  logic        [ L1_WAY_W-1:0]                             alloc_way;
+  logic                                                    alloc_new_line;
+  logic                                                    way_ok;
+  logic                                                    look_busy;
+  logic        [ L1_WAY_W-1:0]                             look_way;
+  logic                                                    look_merge;
+  logic                                                    look_full;
+  logic                                                    mshr_free;
+  logic        [L1_MSHR_W-1:0]                             mshr_free_idx;
+  logic                                                    p1_alloc_try;
+  logic                                                    p1_hold;
+  logic                                                    p1_stall;
+  logic                                                    p1_park;
+  logic                                                    p1_fire;
+  logic                                                    do_alloc;
+  logic                                                    do_merge;
+  logic                                                    do_inval;
+  logic                                                    do_retire;
+  logic                                                    xq_push;
+  logic                                                    xq_full;
+  xreq_t                                                   xq_req;
+  logic        [   BANK_W-1:0]                             xq_bank;
+  logic        [     XQ_W-1:0]                             xq_head;
+  logic                                                    xq_empty;
+  logic                                                    xq_pop;
   // Fullness alone paces P1
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [ XQ_CNT_W-1:0]                             xq_count;
+  logic        [ XQ_CNT_W-1:0]                             xq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // P2
-  logic                                                 p2_valid_r;
-  logic     [   WARP_W-1:0]                             p2_warp_r;
-  logic     [    TAG_W-1:0]                             p2_tag_r;
-  logic     [ N_SECTOR-1:0]                             p2_sectors_r;
-  logic     [ N_SECTOR-1:0]                             p2_err_r;
-  logic     [ N_SECTOR-1:0][SECTOR_W-1:0]               ram_rdata;
+  logic                                                    p2_valid_r;
+  logic        [   WARP_W-1:0]                             p2_warp_r;
+  logic        [    TAG_W-1:0]                             p2_tag_r;
+  logic        [ N_SECTOR-1:0]                             p2_sectors_r;
+  logic        [ N_SECTOR-1:0]                             p2_err_r;
+  logic        [ N_SECTOR-1:0][SECTOR_W-1:0]               ram_rdata;
 
   // Fill stage and MSHR state
-  logic     [ L1_MSHRS-1:0]                             mshr_active;
-  logic     [ L1_MSHRS-1:0]                             mshr_blocked;
-  logic     [ L1_MSHRS-1:0][L1_SET_W-1:0]               mshr_set;
-  logic     [ L1_MSHRS-1:0][L1_WAY_W-1:0]               mshr_way;
-  logic     [ L1_MSHRS-1:0][N_SECTOR-1:0]               mshr_pending;
-  logic     [ L1_MSHRS-1:0][N_SECTOR-1:0]               mshr_stale;
-  logic                                                 wr_valid;
-  logic     [L1_MSHR_W-1:0]                             wr_mshr;
-  logic     [ L1_SET_W-1:0]                             wr_set;
-  logic     [ L1_WAY_W-1:0]                             wr_way;
-  logic     [ N_SECTOR-1:0]                             wr_sectors;
-  logic     [ N_SECTOR-1:0]                             wr_err;
-  logic     [ N_SECTOR-1:0]                             wr_install;
-  logic     [ N_SECTOR-1:0][SECTOR_W-1:0]               wr_data;
-  logic                                                 xrsp_rsp_valid;
-  cu_rsp_t                                              xrsp_rsp;
-  logic                                                 xrsp_rsp_ack;
-  logic                                                 xrsp_rsp_epoch;
-  logic                                                 xrsp_rsp_take;
+  logic        [ L1_MSHRS-1:0]                             mshr_active;
+  logic        [ L1_MSHRS-1:0]                             mshr_blocked;
+  logic        [ L1_MSHRS-1:0][L1_SET_W-1:0]               mshr_set;
+  logic        [ L1_MSHRS-1:0][L1_WAY_W-1:0]               mshr_way;
+  logic        [ L1_MSHRS-1:0][N_SECTOR-1:0]               mshr_pending;
+  logic        [ L1_MSHRS-1:0][N_SECTOR-1:0]               mshr_stale;
+  logic                                                    wr_valid;
+  logic        [L1_MSHR_W-1:0]                             wr_mshr;
+  logic        [ L1_SET_W-1:0]                             wr_set;
+  logic        [ L1_WAY_W-1:0]                             wr_way;
+  logic        [ N_SECTOR-1:0]                             wr_sectors;
+  logic        [ N_SECTOR-1:0]                             wr_err;
+  logic        [ N_SECTOR-1:0]                             wr_install;
+  logic        [ N_SECTOR-1:0][SECTOR_W-1:0]               wr_data;
+  logic                                                    xrsp_rsp_valid;
+  cu_rsp_t                                                 xrsp_rsp;
+  logic                                                    xrsp_rsp_ack;
+  logic                                                    xrsp_rsp_epoch;
+  logic                                                    xrsp_rsp_take;
 
   // Victim among the ways no MSHR holds, tree pseudo-LRU otherwise
   function automatic logic [L1_WAY_W-1:0] plru_pick(input plru_t tree,
@@ -247,7 +247,10 @@ module rl_l1_core
     park_take = park_valid_r && !rep_ok && rsp_room && p1_open;
     o_req_ready = !rep_ok && !park_valid_r && !p1_park && (rsp_room || !req_wants_rsp) && p1_open;
     cu_take = i_req_valid && o_req_ready;
-    p0_req = park_valid_r ? park_r : i_req;
+    p0_req = i_req;
+    if (park_valid_r) begin
+      p0_req.hdr = park_hdr_r;
+    end
     p0_epoch = park_valid_r ? park_epoch_r : i_req_epoch;
   end
 
@@ -257,6 +260,7 @@ module rl_l1_core
 
   // A load that finds no MSHR, merge slot or way leaves P1 for the park
   // register, so replays can still pass through P1 and free what it waits for.
+  // Only loads park, so the register keeps the header and no beat data.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       park_valid_r <= 1'b0;
@@ -269,7 +273,7 @@ module rl_l1_core
 
   always_ff @(posedge i_clk) begin
     if (p1_park) begin
-      park_r       <= p1_req_r;
+      park_hdr_r   <= p1_req_r.hdr;
       park_epoch_r <= p1_epoch_r;
     end
   end
@@ -646,7 +650,7 @@ module rl_l1_core
   assign o_p1_busy     = p1_valid_r && !p1_replay_r;
   assign o_p1_warp     = p1_req_r.hdr.warp;
   assign o_wait_busy   = park_valid_r;
-  assign o_wait_warp   = park_r.hdr.warp;
+  assign o_wait_warp   = park_hdr_r.warp;
   assign o_push        = xq_push && xq_req.last;
   assign o_push_bank   = xq_bank;
   assign o_load_queued = do_alloc || (do_inval && p1_req_r.hdr.op == OP_LOAD);
@@ -694,6 +698,10 @@ module rl_l1_core
   a_one_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p1_park && park_valid_r))
   else $error("rl_l1_core: second request parked");
+
+  a_park_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_park |-> p1_wg_load)
+  else $error("rl_l1_core: parked request is not a workgroup load");
 
   a_park_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_valid_r |-> !cu_take)

@@ -4,6 +4,8 @@
 // Entries for one line form a chain on one way, and a younger entry is blocked
 // until the one ahead of it retires. Once nothing is pending the merged loads
 // replay one a cycle, and the entry retires when its last replay reads the array.
+// The merge lists live in a register file that is read one cycle ahead with
+// the next replay's entry and slot.
 module rl_l1_mshr
   import rl_pkg::*;
 (
@@ -65,41 +67,65 @@ module rl_l1_mshr
   localparam int unsigned SLOT_W = $clog2(L1_MERGE);
   localparam int unsigned CNT_W = $clog2(L1_MERGE + 1);
 
-  // Entry state
-  logic [        N-1:0]                              active_r;
-  logic [        N-1:0]                              started_r;
-  logic [        N-1:0]                              blocked_r;
-  logic [        N-1:0]                              younger_r;
-  logic [        N-1:0][L1_MSHR_W-1:0]               older_r;
-  logic [        N-1:0][  LADDR_W-1:0]               laddr_r;
-  logic [        N-1:0][ L1_WAY_W-1:0]               way_r;
-  logic [        N-1:0][ N_SECTOR-1:0]               pending_r;
-  logic [        N-1:0][ N_SECTOR-1:0]               stale_r;
-  logic [        N-1:0][ N_SECTOR-1:0]               err_r;
-  logic [        N-1:0][    CNT_W-1:0]               count_r;
+  // Merge list rows hold four slots of one entry
+  localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned LIST_W = WARP_W + TAG_W + N_SECTOR;
+  localparam int unsigned LIST_ROW_W = LANES * LIST_W;
+  localparam int unsigned LIST_DEPTH = N * L1_MERGE / LANES;
+  localparam int unsigned LIST_ADDR_W = $clog2(LIST_DEPTH);
 
-  // Merge list, one array per field to keep each under the macro threshold
-  logic [        N-1:0][ L1_MERGE-1:0][  WARP_W-1:0] list_warp_r;
-  logic [        N-1:0][ L1_MERGE-1:0][   TAG_W-1:0] list_tag_r;
-  logic [        N-1:0][ L1_MERGE-1:0][N_SECTOR-1:0] list_sectors_r;
+  typedef struct packed {
+    logic [WARP_W-1:0]   warp;
+    logic [TAG_W-1:0]    tag;
+    logic [N_SECTOR-1:0] sectors;
+  } list_t;
+
+  // Entry state
+  logic  [          N-1:0]                active_r;
+  logic  [          N-1:0]                started_r;
+  logic  [          N-1:0]                blocked_r;
+  logic  [          N-1:0]                younger_r;
+  logic  [          N-1:0][L1_MSHR_W-1:0] older_r;
+  logic  [          N-1:0][  LADDR_W-1:0] laddr_r;
+  logic  [          N-1:0][ L1_WAY_W-1:0] way_r;
+  logic  [          N-1:0][ N_SECTOR-1:0] pending_r;
+  logic  [          N-1:0][ N_SECTOR-1:0] stale_r;
+  logic  [          N-1:0][ N_SECTOR-1:0] err_r;
+  logic  [          N-1:0][    CNT_W-1:0] count_r;
+
+  // Merge list register file
+  logic                                   list_we;
+  logic  [  L1_MSHR_W-1:0]                list_wentry;
+  logic  [     SLOT_W-1:0]                list_wslot;
+  logic  [LIST_ADDR_W-1:0]                list_waddr;
+  list_t                                  list_wdata;
+  logic  [ LIST_ROW_W-1:0]                list_wmask;
+  logic                                   list_re;
+  logic  [LIST_ADDR_W-1:0]                list_raddr;
+  logic  [      LANES-1:0][   LIST_W-1:0] list_rdata;
+  list_t                                  rep_list;
 
   // Lookup
-  logic [        N-1:0]                              match;
-  logic [        N-1:0]                              usable;
-  logic [        N-1:0]                              room;
-  logic [        N-1:0]                              tail;
-  logic [L1_MSHR_W-1:0]                              tail_idx;
-  logic [L1_MSHR_W-1:0]                              merge_idx;
-  logic [ L1_SET_W-1:0]                              look_set;
+  logic  [          N-1:0]                match;
+  logic  [          N-1:0]                usable;
+  logic  [          N-1:0]                room;
+  logic  [          N-1:0]                tail;
+  logic  [  L1_MSHR_W-1:0]                tail_idx;
+  logic  [  L1_MSHR_W-1:0]                merge_idx;
+  logic  [   L1_SET_W-1:0]                look_set;
 
   // Replay
-  logic                                              rep_valid_r;
-  logic [L1_MSHR_W-1:0]                              rep_idx_r;
-  logic [   SLOT_W-1:0]                              rep_slot_r;
-  logic [        N-1:0]                              rep_ready;
-  logic                                              rep_pick;
-  logic [L1_MSHR_W-1:0]                              rep_pick_idx;
-  logic                                              rep_take_last;
+  logic                                   rep_valid_r;
+  logic  [  L1_MSHR_W-1:0]                rep_idx_r;
+  logic  [     SLOT_W-1:0]                rep_slot_r;
+  logic                                   rep_valid_nxt;
+  logic  [  L1_MSHR_W-1:0]                rep_idx_nxt;
+  logic  [     SLOT_W-1:0]                rep_slot_nxt;
+  logic  [          N-1:0]                rep_ready;
+  logic                                   rep_pick;
+  logic  [  L1_MSHR_W-1:0]                rep_pick_idx;
+  logic                                   rep_take_last;
 
   function automatic logic [L1_MSHR_W-1:0] first_of(input logic [N-1:0] vec);
     logic [L1_MSHR_W-1:0] idx;
@@ -150,28 +176,69 @@ module rl_l1_mshr
     rep_pick_idx  = first_of(rep_ready);
   end
 
+  always_comb begin
+    rep_valid_nxt = rep_valid_r;
+    rep_idx_nxt   = rep_idx_r;
+    rep_slot_nxt  = rep_slot_r;
+    if (rep_pick) begin
+      rep_valid_nxt = 1'b1;
+      rep_idx_nxt   = rep_pick_idx;
+      rep_slot_nxt  = '0;
+    end else if (rep_take_last) begin
+      rep_valid_nxt = 1'b0;
+    end else if (i_rep_take) begin
+      rep_slot_nxt = rep_slot_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rep_valid_r <= 1'b0;
       rep_idx_r   <= '0;
       rep_slot_r  <= '0;
-    end else if (rep_pick) begin
-      rep_valid_r <= 1'b1;
-      rep_idx_r   <= rep_pick_idx;
-      rep_slot_r  <= '0;
-    end else if (rep_take_last) begin
-      rep_valid_r <= 1'b0;
-    end else if (i_rep_take) begin
-      rep_slot_r <= rep_slot_r + 1'b1;
+    end else begin
+      rep_valid_r <= rep_valid_nxt;
+      rep_idx_r   <= rep_idx_nxt;
+      rep_slot_r  <= rep_slot_nxt;
     end
   end
 
+  // Merge lists. The slot the replay will offer next cycle is read now, so
+  // its fields come straight from the register file. An entry that replays has
+  // nothing pending and takes no merge, so no write meets the row being read.
+  always_comb begin
+    list_we     = i_alloc || i_merge;
+    list_wentry = i_alloc ? o_free_idx : merge_idx;
+    list_wslot  = i_alloc ? '0 : SLOT_W'(count_r[merge_idx]);
+    list_waddr  = {list_wentry, list_wslot[SLOT_W-1:LANE_W]};
+    list_wdata  = '{warp: i_warp, tag: i_tag, sectors: i_sectors};
+    list_wmask  = LIST_ROW_W'({LIST_W{1'b1}}) << (LIST_W * list_wslot[LANE_W-1:0]);
+    list_re     = rep_valid_nxt;
+    list_raddr  = {rep_idx_nxt, rep_slot_nxt[SLOT_W-1:LANE_W]};
+  end
+
+  rl_ram_1r1w #(
+      .DEPTH(LIST_DEPTH),
+      .WIDTH(LIST_ROW_W)
+  ) u_list (
+      .i_clk  (i_clk),
+      .i_re   (list_re),
+      .i_raddr(list_raddr),
+      .o_rdata(list_rdata),
+      .i_we   (list_we),
+      .i_waddr(list_waddr),
+      .i_wdata({LANES{list_wdata}}),
+      .i_wmask(list_wmask)
+  );
+
+  assign rep_list      = list_rdata[rep_slot_r[LANE_W-1:0]];
+
   assign o_rep_valid   = rep_valid_r;
   assign o_rep_idx     = rep_idx_r;
-  assign o_rep_warp    = list_warp_r[rep_idx_r][rep_slot_r];
-  assign o_rep_tag     = list_tag_r[rep_idx_r][rep_slot_r];
-  assign o_rep_sectors = list_sectors_r[rep_idx_r][rep_slot_r];
-  assign o_rep_err     = err_r[rep_idx_r] & list_sectors_r[rep_idx_r][rep_slot_r];
+  assign o_rep_warp    = rep_list.warp;
+  assign o_rep_tag     = rep_list.tag;
+  assign o_rep_sectors = rep_list.sectors;
+  assign o_rep_err     = err_r[rep_idx_r] & rep_list.sectors;
   assign o_rep_laddr   = laddr_r[rep_idx_r];
   assign o_rep_way     = way_r[rep_idx_r];
   assign o_rep_last    = CNT_W'(rep_slot_r) + 1'b1 == count_r[rep_idx_r];
@@ -236,17 +303,9 @@ module rl_l1_mshr
   // Entry payload, not reset
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
-      laddr_r[o_free_idx]           <= i_look_laddr;
-      way_r[o_free_idx]             <= i_alloc_way;
-      older_r[o_free_idx]           <= tail_idx;
-      list_warp_r[o_free_idx][0]    <= i_warp;
-      list_tag_r[o_free_idx][0]     <= i_tag;
-      list_sectors_r[o_free_idx][0] <= i_sectors;
-    end
-    if (i_merge) begin
-      list_warp_r[merge_idx][SLOT_W'(count_r[merge_idx])]    <= i_warp;
-      list_tag_r[merge_idx][SLOT_W'(count_r[merge_idx])]     <= i_tag;
-      list_sectors_r[merge_idx][SLOT_W'(count_r[merge_idx])] <= i_sectors;
+      laddr_r[o_free_idx] <= i_look_laddr;
+      way_r[o_free_idx]   <= i_alloc_way;
+      older_r[o_free_idx] <= tail_idx;
     end
   end
 
@@ -313,6 +372,11 @@ module rl_l1_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_retire |-> active_r[i_retire_idx] && started_r[i_retire_idx])
   else $error("rl_l1_mshr: retiring an entry that has not replayed");
+
+  a_list_row_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_we && list_re |-> list_wentry != rep_idx_nxt)
+  else $error("rl_l1_mshr: merge list written in the entry being replayed");
 
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rep_take |-> rep_valid_r)
