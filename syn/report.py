@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Cell count, macro count and worst setup slack of each unit after synthesis."""
+"""Cell count, macro count and worst setup slack of each unit after synthesis,
+the failing endpoints, and the cells and flops of every kept module."""
 
 import argparse
 import fnmatch
@@ -11,6 +12,7 @@ import sys
 from pathlib import Path
 
 MACRO_PATTERN = re.compile(r"^fake(ram|regfile)")
+FLOP_PATTERN = re.compile(r"^(ASYNC_)?(DFF|SDF|DHL|DLL)")
 
 # Paths are grouped by the top-level instance that holds their endpoint. Output
 # ports get a group of their own because the unit driving them is not part of
@@ -56,6 +58,11 @@ foreach name [lsort [array names group_pins]] {{
 }}
 report_group @outputs [all_outputs]
 
+# Every failing endpoint with the start of its worst path
+puts "@failing"
+report_checks -path_delay max -slack_max 0 -group_path_count 10000000 \
+  -endpoint_path_count 1 -format summary -digits 1
+
 # Whole design
 puts "@design"
 report_tns -digits 1
@@ -64,6 +71,9 @@ puts "@end"
 """
 
 UNIT_LINE = re.compile(r"^(\S+) (\S+)$")
+FAIL_LINE = re.compile(r"^(\S+) \((\S+)\) (\S+) \((\S+)\)\s+(-?\d+(?:\.\d+)?)$")
+FAIL_HEAD = re.compile(r"^(Startpoint\s+Endpoint\s+Slack|No paths found\.)$")
+FAIL_SKIP = re.compile(r"^-*$")
 SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)")
 PATH_CELL = re.compile(r"^\s+(?:(\d+)\s+)?-?\d+(?:\.\d+)?\s+-?\d+(?:\.\d+)?\s+[v^]\s+(\S+)\s+\((\S+)\)$")
 STAT_MODULE = re.compile(r"^=== (.+) ===$")
@@ -124,6 +134,8 @@ def parse_stat(path, design):
             in_hierarchy = name == "design hierarchy"
             current = None if in_hierarchy else modules.setdefault(
                 name, {"cells": 0, "types": {}, "children": {}, "complete": False})
+            if current is not None:
+                current["order"] = len(modules)
             continue
         if in_hierarchy:
             match = STAT_HIER_TOP.match(line)
@@ -157,27 +169,51 @@ def parse_stat(path, design):
             child: count for child, count in module["children"].items() if child in modules
         }
 
+    for module in modules.values():
+        module["macros"] = sum(
+            n for cell, n in module["types"].items() if MACRO_PATTERN.match(cell))
+        module["flops"] = sum(
+            n for cell, n in module["types"].items() if FLOP_PATTERN.match(cell))
+
     totals = {}
 
     def total(name):
         if name not in totals:
             module = modules[name]
             cells = module["cells"]
-            macros = sum(n for cell, n in module["types"].items() if MACRO_PATTERN.match(cell))
+            macros = module["macros"]
+            flops = module["flops"]
             for child, count in module["children"].items():
-                child_cells, child_macros = total(child)
+                child_cells, child_macros, child_flops = total(child)
                 cells += count * child_cells
                 macros += count * child_macros
-            totals[name] = (cells, macros)
+                flops += count * child_flops
+            totals[name] = (cells, macros, flops)
         return totals[name]
 
     # A module with submodules must add up to the Yosys hierarchy total
-    cells, _ = total(design)
+    cells, _, _ = total(design)
     if modules[design]["children"] and hierarchy_total is None:
         raise ReportError(f"{path}: no design hierarchy section")
     if hierarchy_total is not None and hierarchy_total != cells:
         raise ReportError(f"{path}: cells add up to {cells}, hierarchy says {hierarchy_total}")
-    return total
+    return total, modules
+
+
+def module_rows(modules, total, design):
+    """Kept modules below the design in depth-first order, with their own and total figures."""
+    rows = []
+
+    def visit(name, depth, count):
+        module = modules[name]
+        rows.append((name, depth, count, module["cells"], module["flops"], module["macros"],
+                     total(name)))
+        children = sorted(module["children"].items(), key=lambda item: modules[item[0]]["order"])
+        for child, child_count in children:
+            visit(child, depth + 1, child_count)
+
+    visit(design, 0, 1)
+    return rows
 
 
 def parse_timing(path, design):
@@ -187,6 +223,8 @@ def parse_timing(path, design):
     group = None
     complete = False
     design_lines = []
+    failing = []
+    failing_seen = False
     for line in require(path).read_text().splitlines():
         if line == "@units":
             section = "units"
@@ -197,6 +235,9 @@ def parse_timing(path, design):
             group = groups.setdefault(name, {
                 "pins": int(pins), "slack": None, "start": None, "end": None, "path": [],
                 "unconstrained": False})
+            continue
+        if line == "@failing":
+            section = "failing"
             continue
         if line == "@design":
             section = "design"
@@ -223,6 +264,14 @@ def parse_timing(path, design):
                 match = PATH_CELL.match(line)
                 if match:
                     group["path"].append((match.group(2), int(match.group(1) or 0)))
+        elif section == "failing":
+            match = FAIL_LINE.match(line)
+            if match:
+                failing.append((match.group(1), match.group(3), float(match.group(5))))
+            elif FAIL_HEAD.match(line.strip()):
+                failing_seen = True
+            elif not FAIL_SKIP.match(line.strip()):
+                raise ReportError(f"{path}: cannot read failing path line: {line}")
         elif section == "design":
             design_lines.append(line)
 
@@ -241,7 +290,12 @@ def parse_timing(path, design):
             worst = float(line.split()[-1])
     if tns is None or worst is None:
         raise ReportError(f"{path}: no total negative or worst slack for {design}")
-    return units, groups, tns, worst
+    if not failing_seen:
+        raise ReportError(f"{path}: no failing path section")
+    failing = [row for row in failing if row[2] < 0]
+    if worst < 0 and not failing:
+        raise ReportError(f"{path}: worst slack {worst} but no failing path listed")
+    return units, groups, tns, worst, failing
 
 
 def path_summary(group, design):
@@ -290,8 +344,8 @@ def main():
             if sta is None:
                 raise ReportError(f"{args.sta} not found")
             run_sta(sta, args.flow_home, args.design, results, reports, objects)
-        total = parse_stat(reports / "synth_stat.txt", args.design)
-        units, groups, tns, worst = parse_timing(reports / "rl_timing.rpt", args.design)
+        total, modules = parse_stat(reports / "synth_stat.txt", args.design)
+        units, groups, tns, worst, failing = parse_timing(reports / "rl_timing.rpt", args.design)
         for pattern in args.expect:
             if not fnmatch.filter(units, pattern):
                 raise ReportError(f"no unit instance matches {pattern}")
@@ -302,12 +356,12 @@ def main():
     rows = []
     for instance, module in sorted(units.items()):
         try:
-            cells, macros = total(module)
+            cells, macros, _ = total(module)
         except KeyError:
             print(f"report.py: no statistics for module {module} of {instance}", file=sys.stderr)
             return 1
         rows.append((instance, cells, macros, groups.get(instance)))
-    cells, macros = total(args.design)
+    cells, macros, _ = total(args.design)
     rows.append((args.design, cells, macros, {"slack": worst, "end": "(whole design)"}))
 
     header = f"{'Unit':<34} {'Cells':>9} {'Macros':>6} {'Slack/ps':>9}  Worst endpoint"
@@ -334,6 +388,24 @@ def main():
               f"largest fanout {fanout}, through {crossed}")
         print(f"  from {group['start']}")
         print(f"  to   {group['end']}")
+
+    print(f"\nFailing endpoints: {len(failing)}")
+    for start, end, slack in sorted(failing, key=lambda row: row[2]):
+        print(f"  {slack:9.1f}  {start} -> {end}")
+
+    # Local figures exclude submodules, totals include every copy of them
+    design_cells = total(args.design)[0]
+    print("\nKept modules (local cells and flops, then totals with submodules)")
+    header = (f"{'Module':<60} {'Copies':>6} {'Cells':>8} {'Flops':>7} {'Macros':>6} "
+              f"{'Total':>9} {'Flops':>7} {'Share':>6}")
+    print(header)
+    print("-" * len(header))
+    for name, depth, count, cells, flops, macros, (all_cells, _, all_flops) in module_rows(
+            modules, total, args.design):
+        label = "  " * depth + name
+        share = 100.0 * all_cells / design_cells if design_cells else 0.0
+        print(f"{label:<60} {count:>6} {cells:>8} {flops:>7} {macros:>6} "
+              f"{all_cells:>9} {all_flops:>7} {share:>5.1f}%")
     return 0
 
 
