@@ -107,7 +107,7 @@ SYN_CORES  ?= 2
 SYN_FLOW    = $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/config.mk RL_ROOT=$(CURDIR) \
               DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(SYN_CORES)
-SYN_EXPECT  = $(if $(filter rl_top,$(SYN_DESIGN)),--expect 'g_tile*u_l1' u_xbar 'g_bank*u_bank' 'g_dram*u_mux')
+SYN_EXPECT  = $(if $(filter rl_top,$(SYN_DESIGN)),--expect 'g_tile*u_l1' u_xbar 'g_bank*u_bank' 'g_dram*u_mux' u_csr)
 
 .PHONY: synth mutants
 synth:
