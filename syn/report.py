@@ -200,6 +200,20 @@ def parse_stat(path, design):
     return total, modules
 
 
+def unit_of(instance):
+    """Unit of a top-level instance. A wrapper without logic of its own (a tile,
+    the crossbar, a bank) is flattened, and its kept children then show up as
+    top-level instances named after their path, for example
+    g_tile[0].u_l1.u_core. The unit is the path up to the first instance that
+    is not a generate block, here g_tile[0].u_l1."""
+    parts = []
+    for part in instance.split("."):
+        parts.append(part)
+        if not part.endswith("]"):
+            break
+    return ".".join(parts)
+
+
 def module_rows(modules, total, design):
     """Kept modules below the design in depth-first order, with their own and total figures."""
     rows = []
@@ -346,21 +360,35 @@ def main():
             run_sta(sta, args.flow_home, args.design, results, reports, objects)
         total, modules = parse_stat(reports / "synth_stat.txt", args.design)
         units, groups, tns, worst, failing = parse_timing(reports / "rl_timing.rpt", args.design)
+        members = {}
+        for instance in sorted(units):
+            members.setdefault(unit_of(instance), []).append(instance)
         for pattern in args.expect:
-            if not fnmatch.filter(units, pattern):
+            if not fnmatch.filter(members, pattern):
                 raise ReportError(f"no unit instance matches {pattern}")
     except ReportError as error:
         print(f"report.py: {error}", file=sys.stderr)
         return 1
 
+    # A unit's worst path is the worst of its instances' groups
     rows = []
-    for instance, module in sorted(units.items()):
-        try:
-            cells, macros, _ = total(module)
-        except KeyError:
-            print(f"report.py: no statistics for module {module} of {instance}", file=sys.stderr)
-            return 1
-        rows.append((instance, cells, macros, groups.get(instance)))
+    for unit, instances in members.items():
+        cells = macros = 0
+        worst_group = None
+        for instance in instances:
+            try:
+                unit_cells, unit_macros, _ = total(units[instance])
+            except KeyError:
+                print(f"report.py: no statistics for module {units[instance]} of {instance}",
+                      file=sys.stderr)
+                return 1
+            cells += unit_cells
+            macros += unit_macros
+            group = groups.get(instance)
+            if group is not None and group["slack"] is not None and (
+                    worst_group is None or group["slack"] < worst_group["slack"]):
+                worst_group = group
+        rows.append((unit, cells, macros, worst_group))
     cells, macros, _ = total(args.design)
     rows.append((args.design, cells, macros, {"slack": worst, "end": "(whole design)"}))
 
