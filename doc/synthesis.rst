@@ -74,8 +74,13 @@ Flow settings
      - The fake macros have no layout
 
 With ``SYNTH_HIERARCHICAL`` set, ORFS keeps every module above the platform's
-keep size (1,000 NAND2 equivalents) and flattens the rest into its parent. The
-tiles, the crossbar, the banks and the port multiplexers are all above it.
+keep size (1,000 NAND2 equivalents) and flattens the rest into its parent.
+A kept child does not count towards its parent's size, so a wrapper with
+little logic of its own is flattened even when its children are kept. In the whole top this
+happens to ``rl_l1``, ``rl_xbar`` and ``rl_l2_bank``. Their children stay, for
+example ``g_tile[0].u_l1.u_core`` or ``u_xbar.g_rsp_port[2].u_rsp_port``, and
+``syn/report.py`` gathers them again into their unit. The port multiplexers and
+``rl_csr`` are kept as they are.
 ``syn/asap7_macros.sv`` is not given to the flow, because ORFS black-boxes the
 macros from their Liberty files.
 
@@ -144,20 +149,130 @@ one. Placement buffers these nets.
 
 Cell and macro counts come from the Yosys statistics (``synth_stat.txt``). The
 script adds up each unit's submodules and checks the sum against the Yosys
-hierarchy total. It prints one row per unit and the worst path of each group,
-with its start point, end point, logic depth and the units it passes through.
+hierarchy total. It prints one row per unit, where a unit gathers the kept
+instances under one flattened wrapper (``g_tile[0].u_l1`` holds
+``g_tile[0].u_l1.u_check``, ``.u_scope`` and ``.u_core``) and takes the worst
+slack among them. Then comes the worst path of each group, with its start
+point, end point, logic depth and the instances it passes through.
 
-The script fails when a report is missing or a section cannot be read, and
-``make synth`` passes ``--expect`` so that it also fails if a tile, the
-crossbar, a bank or a port multiplexer was flattened away. A negative slack is
-printed but does not fail the run.
+Below that come every endpoint with negative slack, each with the start point
+of its worst path and its slack (``report_checks -slack_max 0 -format
+summary``), and a table of every kept module in hierarchy order. The table
+gives each module's own cells, flops and macros, which exclude its kept
+submodules, and then the totals with them. Flops are the ASAP7 ``DFF``,
+``SDF``, ``ASYNC_DFF``, ``DHL`` and ``DLL`` cells. With the slang front end
+every instance of a module becomes a module of its own, named after its
+instance path (for example ``rl_l1_mshr$rl_l1.u_core.u_mshr``), so the table
+also reads as an instance tree.
+
+The script fails when a report is missing, a section cannot be read, a line
+of the failing-endpoint list cannot be parsed, or the worst slack is negative
+while no failing endpoint is listed. ``make synth`` passes ``--expect`` so
+that it also fails if no kept instance is left of a tile, the crossbar, a
+bank, a port multiplexer or the register block. A negative slack is printed but does not
+fail the run.
 
 Results
 -------
 
-Figures are from ``make synth SYN_DESIGN=<unit>`` at the slow corner before
-placement. Every unit is synthesized alone, with its ports constrained as if
-they were the ports of the top.
+Whole top
+~~~~~~~~~
+
+``make synth`` (``SYN_DESIGN=rl_top``) synthesizes all four tiles, the
+crossbar, the four banks, both port multiplexers and the register block in one
+Yosys run with ``SYNTH_HIERARCHICAL``. On a shared 8-core machine Yosys took
+1 h 14 min and at most 3.7 GB, and OpenSTA in ``syn/report.py`` took about
+5 min and at most 5.7 GB. The full-size design therefore needs no cheaper
+route, such as synthesizing the units one by one. Every unit is an instance of the whole top here, so its ports see the
+real neighbor logic and only the top's own ports carry the budgets above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (instance)
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+   * - Tiles ``g_tile[0..3].u_l1``
+     - 145,636 to 146,757 each
+     - 28 each
+     - +627.9 to +683.5
+   * - Crossbar ``u_xbar``
+     - 513,665
+     - 0
+     - +1,457.7
+   * - Banks ``g_bank[0..3].u_bank``
+     - 185,886 to 186,720 each
+     - 39 each
+     - -29,731.2 to -12,292.1
+   * - Port multiplexers ``g_dram[0..1].u_mux``
+     - 3,225 and 3,184
+     - 0
+     - +1,912.0 and +1,929.7
+   * - Register block ``u_csr``
+     - 8,678
+     - 0
+     - +1,611.6
+   * - ``rl_top``
+     - 1,858,706
+     - 268
+     - -29,731.2 (total -21,787,496)
+
+The four tiles differ by a few hundred cells because every instance is a
+module of its own and ABC maps each one separately. The output ports have
++1,832.6 ps.
+
+Every one of the 2,176 failing endpoints is in a bank's MSHR file
+(``rl_l2_mshr``), and every worst path starts at the read-data register of a
+port multiplexer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Endpoints
+     - Slack (ps)
+   * - ``g_dram[0].u_mux`` ``o_r[260]``
+     - ``g_bank[1].u_bank.u_mshr``, fill RAM ``wmask_in``
+     - 512
+     - -29,731.2 to -5,726.0
+   * - ``g_dram[1].u_mux`` ``o_r[259]``
+     - ``g_bank[2].u_bank.u_mshr``, fill RAM ``wmask_in``
+     - 512
+     - -16,676.7 to -1,619.8
+   * - ``g_dram[1].u_mux`` ``o_r[259]``
+     - ``g_bank[3].u_bank.u_mshr``, fill RAM ``wmask_in``
+     - 512
+     - -16,667.2 to -1,610.4
+   * - ``g_dram[0].u_mux`` ``o_r[259]``
+     - ``g_bank[0].u_bank.u_mshr``, fill RAM ``wmask_in`` (512) and
+       ``state_r`` (128)
+     - 640
+     - -12,292.1 to -198.2
+
+Bits 259 and 260 of the read channel are the low bits of the AXI ID, which
+selects the MSHR entry. The worst path reads that entry's beat sector through
+about seven cells (about 600 ps) and then drives the write mask of the fill
+RAM, where one NAND2 has a fanout of 257 and one inverter a fanout of 256.
+Those two stages take the rest of the 32.8 ns. The mask is uniform over each
+256-bit sector of the RAM row, so the fill RAM could be split into one
+``rl_ram_1r1w`` per sector with a write enable each and an all-ones mask,
+which takes the wide net away without adding a cycle. The 128 ``state_r``
+endpoints of bank 0 (worst -1,472.0 ps) come the same way, through about
+500 ps of logic and then one buffer with a fanout of 261 that takes 2.8 ns.
+Both are single nets that placement would buffer, and the logic in front of
+them is short, so neither is a deep path. They are still open in the RTL.
+``make synth`` prints the list of every failing endpoint.
+
+Units alone
+~~~~~~~~~~~
+
+These figures are from ``make synth SYN_DESIGN=<unit>`` at the slow corner
+before placement. Every unit is synthesized alone, with its ports constrained
+as if they were the ports of the top. The ``rl_l1`` row is the tile after the
+changes below. The other two rows were measured on earlier sources and were
+not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -167,9 +282,9 @@ they were the ports of the top.
      - Macros
      - Worst setup slack (ps)
    * - ``rl_l1``
-     - 117,693
-     - 6
-     - 1110.2
+     - 145,560
+     - 28
+     - 610.6
    * - ``rl_xbar``
      - 520,146
      - 0
@@ -178,3 +293,117 @@ they were the ports of the top.
      - 3,260
      - 0
      - 1032.1
+
+Where the tile's cells go
+-------------------------
+
+The table below splits ``rl_l1`` into its kept modules, from
+``make synth SYN_DESIGN=rl_l1``. Cells and flops of a module are its own and
+exclude the kept modules listed under it, and the RAM wrappers are gathered in
+one row. The first figures are from the tile as it was before the two changes
+described below, the second from the tile with them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - What dominates it
+     - Cells
+     - Flops
+     - Share
+   * - ``rl_l1_check``
+     - Three-beat request queue of whole 64 B beats
+     - 11,322
+     - 2,013
+     - 7.8 %
+   * - ``rl_scope``
+     - Per-warp acknowledgment counters (48 x 2 x 8 b), fence and acquire
+       tables, release time stamps (48 x 17 b)
+     - 22,178
+     - 2,941
+     - 15.2 %
+   * - ``rl_scope_order``
+     - Per-warp, per-bank load positions and their copies (2 x 48 x 4 x 6 b),
+       each compared with its bank's grant every cycle
+     - 22,640 / 22,838
+     - 3,046
+     - 15.7 %
+   * - ``rl_scope_park``
+     - Line addresses of the 48 parking slots for the conflict check
+     - 11,102
+     - 1,737
+     - 7.6 %
+   * - ``rl_l1_core``
+     - Sector valid bits (1,024), P1 request register with its beat, park
+       register, pseudo-LRU
+     - 21,499 / 16,110
+     - 2,683 / 2,105
+     - 11.1 %
+   * - ``rl_fifo`` (crossbar request queue of ``rl_l1_core``)
+     - Four whole request beats
+     - 13,452
+     - 2,617
+     - 9.2 %
+   * - ``rl_l1_mshr``
+     - Line addresses and their compare for 32 entries, merge lists
+     - 40,540 / 14,550
+     - 6,537 / 1,929
+     - 10.0 %
+   * - ``rl_l1_fill``
+     - Response register and the one-line holding buffer
+     - 8,550
+     - 1,578
+     - 5.9 %
+   * - ``rl_l1_rsp``
+     - Line buffer of four 128 B lines and the CU response register
+     - 24,082
+     - 4,730
+     - 16.5 %
+   * - RAM wrappers
+     - Data (4 fakeram7_256x256), tags (2 fakeregfile_64x64), parked beats
+       (20 fakeregfile_64x64), merge lists (2 fakeregfile_64x64, new)
+     - 1,373 / 1,376
+     - 1
+     - 0.9 %
+   * - ``rl_l1``
+     -
+     - 176,738 / 145,560
+     - 27,883 / 22,697
+     - 100 %
+
+Shares are of the tile after the changes. The macro count went from 26 to 28,
+and the worst setup slack from +634.5 ps to +610.6 ps, both times on the same
+path from the request checker into the scope engine's time stamps. The
+source of ``rl_scope_order`` did not change, yet it came out 198 cells larger
+in the second run.
+
+Two structures were changed, and neither costs throughput.
+
+* The merge lists (32 entries x 8 slots x 18 b, 4,608 bits) were flops with a
+  256-way read multiplexer, and they made ``rl_l1_mshr`` the largest module of
+  the tile. They now sit in an ``rl_ram_1r1w`` of 64 rows of four slots, which
+  maps to two fakeregfile_64x64 macros. A merge or allocation writes one slot
+  through the write mask. The sequencer reads the row of the replay it will
+  offer in the next cycle, using the next value of its entry and slot, so a
+  replay still leaves one a cycle. An entry that replays has nothing pending,
+  so it takes no merge, and no write ever meets the row being read (checked by
+  an assertion). This took 26,000 cells and 4,600 flops out of the tile.
+* Only workgroup loads ever wait in ``rl_l1_core``'s park register, so it now
+  keeps the request header instead of a whole beat, and the P0 multiplexer
+  selects only the header. This took 5,400 cells and 580 flops out.
+
+A layout of one tile has to fit a 24 GiB machine, and routing about 60,000
+ASAP7 cells takes about 18 GB. At 145,560 cells before placement, which adds
+buffers, the tile is still about 2.4 times that size. About 85,000 cells would
+have to go, or the tile would have to be laid out as blocks of its own. Even then the largest
+kept module with its children, ``rl_l1_core`` at about 77,000 cells, is above
+the limit. About half of the tile's flops (roughly 10,800) hold 64 B beat data:
+the line buffer and response register of ``rl_l1_rsp``, the crossbar request
+queue, the checker's queue, the P1 request register and the fill stage. These
+arrays hold 3 to 6 entries and at most 4,096 bits each, so the RAM wrappers
+keep them in flops, and in a 64-row fakeregfile they would leave almost every
+row empty. Moving them out of flops needs a shallow register-file macro or a
+pipeline that keeps beat data in fewer places. The scope engine's per-warp
+tables (about 7,700 flops in ``rl_scope``, ``rl_scope_order`` and
+``rl_scope_park``) are the other large block, and they are read and compared
+across all 48 warps every cycle, so a register file alone does not hold them.

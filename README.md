@@ -93,7 +93,9 @@ the machine. `make model` runs the Rumur models (Debian package `rumur`) and
 | Fence latency, last older store acknowledgment to release-fence response, ports 86% busy | at most 4 cycles | 3 cycles (worst of 3,827) | `make test` (`test_target_fence_latency`) |
 | Hot-address FP32 atomic adds from four ports to one address | at least 0.9 atomics/cycle | 1.000 | `make test` (`test_target_hot_atomics`) |
 | Atomic ALU alone, worst setup slack at the slow corner (loop) | 3.125 ns clock | +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
-| `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 117,693, 6, +1,110 ps | `make synth SYN_DESIGN=rl_l1` |
+| Whole top synthesized: cells, macros, worst setup slack | 3.125 ns clock | 1,858,706, 268, -29,731 ps (2,176 failing endpoints, all in the L2 MSHR files) | `make synth` |
+| Whole top synthesized, worst setup slack at endpoints outside the L2 MSHR files | 3.125 ns clock | +628 ps (tile scope engine) | `make synth` |
+| `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 145,560, 28, +611 ps | `make synth SYN_DESIGN=rl_l1` |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
 | `rl_mem_mux` synthesized alone | 3.125 ns clock | 3,260, 0, +1,032 ps | `make synth SYN_DESIGN=rl_mem_mux` |
 
@@ -102,11 +104,15 @@ Synthesis figures are before placement, with no wire delay.
 ## Known issues
 
 - The system-scope unit (`rl_sys`) is not built (see Features).
-- The whole top has not been synthesized, and `rl_l2_bank` has been
-  synthesized alone only while its timing was being checked. Before placement
-  the bank shows a path of about -17.3 ns into the MSHR fill RAM's write mask,
-  which is one net with a fanout of 257 that the flow buffers only at
-  placement.
+- In the whole top, every failing path runs from a DRAM port multiplexer's
+  read-data register into an L2 MSHR file, through less than 1 ns of logic and
+  then one net that is not buffered before placement. 2,048 endpoints are fill
+  RAM write-mask pins behind a fanout of 257 (worst -29.7 ns), which one RAM
+  per sector with its own write enable would remove. 128 are entry state
+  flops of bank 0 behind a fanout of 261 (worst -1.5 ns).
+- A tile is still about 146,000 cells before placement, about 2.4 times what
+  one layout can route on a 24 GiB machine (see Synthesis and timing, Where
+  the tile's cells go).
 - The crossbar alone is about 520,000 cells before placement, almost all in
   its 32 flop queues of full 64 B beats.
 - `rtl/l2/rl_l2_pipe.sv` holds about 715 lines of logic, over the 600-line
