@@ -174,7 +174,79 @@ they were the ports of the top.
      - 520,146
      - 0
      - 1506.9
+   * - ``rl_l2_bank``
+     - 222,089
+     - 39
+     - -3335.6
    * - ``rl_mem_mux``
      - 3,260
      - 0
      - 1032.1
+
+L2 bank
+~~~~~~~
+
+The bank row comes from ``make synth SYN_DESIGN=rl_l2_bank``. Like every
+figure here it is taken before placement and covers setup checks at register
+and macro data pins and at the output ports. Hold was not checked. The report
+splits it by unit as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+   * - ``u_pipe``
+     - 137,615
+     - 31
+     - 627.0
+   * - ``u_mshr``
+     - 64,413
+     - 8
+     - -3335.6
+   * - ``u_wt``
+     - 20,060
+     - 0
+     - 1926.2
+   * - Output ports
+     -
+     -
+     - 1691.8
+
+The negative slack is an unbuffered-fanout artefact. All 384 failing endpoints
+(256 write-mask pins of the fill storage macros and 128 MSHR state bits) lie
+behind one net. Fill storage writes one 256-bit sector into a 512-bit row, so
+its write mask is just the low bit of the beat's sector and the inverse of
+that bit, and each of the two drives 256 mask pins inside ``rl_ram_1r1w``.
+Yosys leaves both nets unbuffered, and their two driving cells take 1409 ps
+and 3477 ps. The state bits fail only because Yosys feeds them from the same
+two cells. ``report.py`` shows a largest fanout of 263 on this path, while no
+other path of the bank comes close to failing.
+
+We checked the artefact in two ways, both by hand outside ``make synth``:
+
+* In OpenSTA, with the 512 mask pins disconnected from their nets as if an
+  ideal buffer tree drove them, nothing fails. The worst slack is 578.6 ps and
+  the total negative slack is zero. The mask bit is ready at 1364 ps, and the
+  macro needs it 50 ps before the clock edge, which leaves about 1.7 ns for its
+  buffer tree and wires.
+* OpenROAD's ``repair_design`` with a maximum fanout of 16, run on the
+  synthesized netlist with every cell placed at one point so that wires cost
+  nothing, inserts 2,924 buffers. The worst slack becomes 198.6 ps, still on
+  the mask, and the total negative slack is zero. With every load in one spot
+  the resizer builds a chain of about 20 buffers instead of a tree, so this
+  figure overstates what buffering costs.
+
+Note that the path starts at ``i_r_valid`` with the 30 % input delay. In the
+top, ``i_r`` comes from the R register of the DRAM port multiplexer, so the
+real path has more room.
+
+The worst real path starts at ``i_gen`` and runs through the per-way stale
+checks and the P2 decision into an MSHR allocation. It has 35 cells, a largest
+fanout of 10 and 578.6 ps of slack. The worst path between registers starts at
+the P2 line address, goes through the lookup of the 32 MSHRs, the decision and
+the allocation, and ends at the MSHR state. It has 46 cells and 852.7 ps of
+slack. These margins are before wiring, and they are what placement has to
+keep.
