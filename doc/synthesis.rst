@@ -243,8 +243,8 @@ Note that the path starts at ``i_r_valid`` with the 30 % input delay. In the
 top, ``i_r`` comes from the R register of the DRAM port multiplexer, so the
 real path has more room.
 
-The worst real path starts at ``i_gen`` and runs through the per-way stale
-checks and the P2 decision into an MSHR allocation. It has 35 cells, a largest
+The worst real path starts at ``i_gen`` and runs through the generation
+checks and the P2 decision into the MSHR state. It has 35 cells, a largest
 fanout of 10 and 578.6 ps of slack. The worst path between registers starts at
 the P2 line address, goes through the lookup of the 32 MSHRs, the decision and
 the allocation, and ends at the MSHR state. It has 46 cells and 852.7 ps of
