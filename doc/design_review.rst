@@ -7,9 +7,7 @@ same state, full queues, and errors and resets in mid-operation. Each fault
 below was shown with a failing case, and the plan was fixed before the RTL was
 written. The protocol models found one more fault, and a second reading of
 the plan produced the cases in the last table. The last column names the test
-or run that covers each fix. A covering test that belongs to a unit not yet
-built is marked as planned.
-
+or run that covers each fix. 
 Findings on the first plan
 --------------------------
 
@@ -77,7 +75,7 @@ Findings on the first plan
        atomics hung the generation advance after 15 system acquires.
      - hang
      - The scrubber takes priority at P0 while an advance waits for it.
-     - planned with the system-scope unit
+     - ``test_dr07_scrub_priority``; bank unit test ``test_scrub_urgent_busy_bank``
    * - 8
      - A store hits way 15 of a set whose other ways are pinned, and a miss
        one cycle behind reads stale clean state, takes way 15 as a clean
@@ -93,7 +91,7 @@ Findings on the first plan
      - data corruption
      - A lookup that finds an older-generation window line clears the whole
        line first.
-     - planned with the system-scope unit
+     - ``test_dr09_generation_refetch``
    * - 10
      - After the host window moved, a line cached under the old mapping hit
        as DRAM data, and its write-back copied host data into DRAM.
@@ -101,7 +99,7 @@ Findings on the first plan
      - A window bit per line, set at allocation. A lookup whose decode differs
        evicts the line. A write to the window enable waits for outstanding
        window traffic.
-     - planned with the system-scope unit
+     - ``test_dr10_window_move``
    * - 11
      - The replay queue, where every load miss waits, was unsized. A 16-entry
        queue gives 48% port busy in the streaming case.
@@ -148,8 +146,7 @@ Cases from a second reading of the plan
 Each case below held for the plan as written. The rule that fixes it is stated
 in the architecture description, and the protocol models show the first five
 failing under the plan's rule and passing under the fix (see the protocol
-model note). Tests of the system-scope unit are planned until that unit is
-built.
+model note).
 
 .. list-table::
    :header-rows: 1
@@ -176,16 +173,15 @@ built.
      - data corruption
      - A system acquire advances the generation in all banks first, then
        clears the L1 and makes pending MSHRs stale, then responds.
-     - ``scope_sys_order`` model run; planned
-       ``test_system_acquire_refill_race``
+     - ``scope_sys_order`` model run; ``test_system_acquire_refill_race``
    * - R3
      - A slow host fill installs generation 3 behind a finished sweep. After
        the counter wraps back to 3 the old line hits as current.
      - data corruption
      - A value is reused only after a complete sweep that started after it
        retired and after the last holder finished installing.
-     - ``scope_gen_reuse`` model run; planned
-       ``test_generation_wrap_late_fill``
+     - ``scope_gen_reuse`` model run; ``test_generation_wrap_late_fill``;
+       system unit test ``test_reuse_late_holder``
    * - R4
      - A load that merges into an older L1 MSHR overwrites the warp's record
        of a younger queued load, so a device store-release completes while
@@ -211,4 +207,4 @@ built.
      - hang
      - While the enable write waits, the banks hold back new window traffic,
        and the write completes when the outstanding transactions finish.
-     - planned ``test_window_disable_under_traffic``
+     - ``test_window_disable_under_traffic``
