@@ -491,6 +491,9 @@ memory), the test checks the data itself.
 
 Two more litmus tests in ``test_litmus.py`` treat the host as a thread that
 reads and writes host memory at once, in program order, with random delays.
+In half of the instances the host's first read polls until it returns the
+value of its round (for at most 1,000 cycles), because a write-through takes
+a host round trip and one early read would nearly always see the old value.
 Message passing runs from a CU to the host (forbidden 10 when the stores are
 ordered, since a release waits for acknowledgments and a window store is
 acknowledged only once the host holds it) and from the host to a CU (forbidden

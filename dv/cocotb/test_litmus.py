@@ -658,6 +658,7 @@ async def test_litmus_iriw(dut):
 # only about locations of one bank.
 
 WINDOW_BASE = 0x80_0000_0000
+HOST_POLL_CYCLES = 1000
 
 
 class HostLines(Lines):
@@ -775,15 +776,26 @@ def system_words(slot, names, rng, layout):
     return words
 
 
-async def run_host_steps(env, steps, words, values, rng, start, gap):
+async def run_host_steps(env, steps, words, values, rng, start, gap, poll):
+    """A host thread. With poll set, its first read repeats until it returns the value of its
+    round or HOST_POLL_CYCLES have passed, because write-throughs take a host round trip and a
+    single early read would nearly always see the old value."""
     await env.cycles(start)
     result = {}
+    polled = not poll
     for step in steps:
         word = words[step.loc]
+        addr = word.line + word.offset
         if step.kind == "hst":
-            env.host_write(word.line + word.offset, values[step.loc].to_bytes(WORD_BYTES, "little"))
+            env.host_write(addr, values[step.loc].to_bytes(WORD_BYTES, "little"))
         else:
-            result[step.reg] = int.from_bytes(env.host_read(word.line + word.offset, WORD_BYTES), "little")
+            value = int.from_bytes(env.host_read(addr, WORD_BYTES), "little")
+            began = env.cycle
+            while not polled and value != values[step.loc] and env.cycle - began < HOST_POLL_CYCLES:
+                await env.cycles(rng.randint(1, 6))
+                value = int.from_bytes(env.host_read(addr, WORD_BYTES), "little")
+            polled = True
+            result[step.reg] = value
         if gap and rng.random() < 0.5:
             await env.cycles(rng.randint(1, gap))
     return result
@@ -800,8 +812,9 @@ async def run_system_instance(env, rng, slot, variant, nonces, tally):
     gap = rng.choice((0, 3, 10))
     for index, thread in enumerate(variant.threads):
         if index in variant.hosts:
+            poll = rng.random() < 0.5
             tasks.append(cocotb.start_soon(run_host_steps(env, thread, words, values, rng, rng.randint(0, spread),
-                                                          gap)))
+                                                          gap, poll)))
             continue
         cu = cus[index % N_CU]
         warp = slot.warp(orders[cu])

@@ -102,6 +102,16 @@ async def answer(issue, what):
     return response
 
 
+async def answer_within(env, issue, limit, what):
+    """The response, failing after limit cycles. Other traffic can keep the environment's
+    watchdog quiet while one request starves."""
+    start = env.cycle
+    while issue.response is None:
+        assert env.cycle - start < limit, f"{what}: unanswered after {limit} cycles"
+        await RisingEdge(env.dut.clk)
+    return await answer(issue, what)
+
+
 async def system_setup(dut, seed, host_latency=40, latency=0):
     env = Env(dut, seed)
     await env.start(latency)
@@ -125,12 +135,7 @@ async def system_acquire(env, cu, warp, kind=None, rng=None, addr=None):
         req = word_load(warp, addr, Scope.SYSTEM, Sem.ACQUIRE)
     else:
         req = fence(warp, Sem.ACQ_REL if kind == "acq_rel" else Sem.ACQUIRE, Scope.SYSTEM)
-    issue = env.submit(cu, req)
-    start = env.cycle
-    response = await answer(issue, f"cu {cu} warp {warp} system acquire")
-    waited = env.cycle - start
-    assert waited < ACQUIRE_LIMIT, f"cu {cu} warp {warp}: system acquire took {waited} cycles"
-    return response
+    return await answer_within(env, env.submit(cu, req), ACQUIRE_LIMIT, f"cu {cu} warp {warp} system acquire")
 
 
 class WriteThroughs:
@@ -403,6 +408,8 @@ async def test_system_write_through_order(dut):
     write_throughs = WriteThroughs(env)
     shared = [line for bank in range(N_BANK) for line in lines.take(bank, 2)]
     counters = [(cu, lines.one(rng.randrange(N_BANK)) + 4 * rng.randrange(32)) for cu in range(N_CU)]
+    for _, addr in counters:
+        env.host_write(addr, bytes(WORD_BYTES))
     stop = Event()
     seen = Counter()
 
@@ -497,7 +504,13 @@ async def test_system_ack_after_write_response(dut):
 
 
 async def window_load(env, cu, warp, line, sectors=0xF, scope=Scope.DEVICE):
-    response = await answer(env.submit(cu, load(warp, line, scope=scope, sectors=sectors)), "window load")
+    issue = env.submit(cu, load(warp, line, scope=scope, sectors=sectors))
+    try:
+        response = await answer_within(env, issue, ACQUIRE_LIMIT, f"cu {cu} warp {warp} load of {line:#012x}")
+    except AssertionError as error:
+        fetches = [(read["cycle"], read["done"]) for read in env.host_monitor.reads_of(line)]
+        raise AssertionError(f"{error} (accepted at cycle {issue.accept_cycle}, host fetches of the line issued "
+                             f"and finished at {fetches})") from None
     return response.line_bytes()
 
 
@@ -568,10 +581,16 @@ async def test_dr07_scrub_priority(dut):
     stop = Event()
     holders = Counter()
     inside = []
+    dut._log.info("lock word %#012x in bank %d", lock_line, bank)
+
+    # Every attempt stores its own nonce, so the old values of the hot word stay distinct
+    # enough for the model's chain check
+    nonces = iter(range(1, 1 << 32))
 
     async def spin(cu, warp):
         while not stop.is_set():
-            cas = atomic(warp, lock_line, 0, Aop.CAS, 1, compare=0, sem=Sem.ACQUIRE)
+            nonce = next(nonces)
+            cas = atomic(warp, lock_line, 0, Aop.CAS, nonce, compare=0, sem=Sem.ACQUIRE)
             response = await answer(env.submit(cu, cas), f"cu {cu} warp {warp} lock CAS")
             if int.from_bytes(response.line_bytes()[0:4], "little") != 0:
                 continue
@@ -582,7 +601,8 @@ async def test_dr07_scrub_priority(dut):
             inside.pop()
             unlock = atomic(warp, lock_line, 0, Aop.XCHG, 0, sem=Sem.RELEASE)
             response = await answer(env.submit(cu, unlock), f"cu {cu} warp {warp} unlock")
-            assert int.from_bytes(response.line_bytes()[0:4], "little") == 1, "unlock found the lock free"
+            held = int.from_bytes(response.line_bytes()[0:4], "little")
+            assert held == nonce, f"cu {cu} warp {warp}: unlock found {held:#x}, not its own {nonce:#x}"
 
     spinners = [cocotb.start_soon(spin(cu, warp)) for cu in range(N_CU - 1) for warp in range(40)]
     await env.cycles(200)
