@@ -128,3 +128,11 @@ MUTANT_UNITS ?= common xbar l1 l2 l2_mshr atom csr
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --build $(BUILD)/mutants --jobs $(JOBS)
+
+# SymbiYosys proofs of dv/formal, outside CI: a failed, errored, undecided or
+# timed-out proof fails the target
+FORMAL_JOBS ?= 4
+
+.PHONY: formal
+formal:
+	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
