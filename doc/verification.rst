@@ -1044,3 +1044,161 @@ Some rules cannot be seen at the ports, or only loosely:
 * Whether the cycle that first samples reset released counts in ``CYCLES``
   is not specified, so the first read after reset may be one lower.
 * ``SCRUB_STATUS`` bit 8 and a sweep's length are only logged.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys proofs of four units at small sizes. Each
+proof is one task of a ``.sby`` file in ``dv/formal``, and each unit has a
+small harness module that instantiates it, assumes its input protocol and
+states the properties as immediate assertions. Yosys takes only immediate
+assertions or a clocked ``assert property`` of one expression, so the RTL is
+read with ``SYNTHESIS`` defined and its own concurrent assertions stay with
+the Verilator testbenches. Every harness asserts reset in its first cycle,
+and every unit has a cover task that shows the assumptions still reach the
+interesting cases.
+
+``dv/formal/run.py`` runs the proofs four at a time (``FORMAL_JOBS``), prints
+one line a proof with its kind and wall-clock time, and ends with ``formal: N
+passed, N failed``. A proof counts only when SymbiYosys reports PASS. A failed
+assertion, an error, an induction that does not close, an unreached cover or
+a time-out (600 s a proof) fails the target. The target is not part of
+``make ci``. One proof runs with
+
+.. code-block:: sh
+
+   python3 dv/formal/run.py --build <folder> --only <proof>
+
+.. list-table:: Proofs, with the wall-clock times of one run of the target
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Engine
+     - Kind
+     - Time (s)
+   * - ``fifo_depth3``, ``fifo_depth4``
+     - ``rl_fifo``, ``WIDTH`` 2, ``DEPTH`` 3 and 4
+     - abc pdr
+     - unbounded
+     - FIFO_TIME
+   * - ``arb_age3``, ``arb_age16``
+     - ``rl_arb_rr_age``, ``N`` 4, ``AGE_LIMIT`` 3 and 16
+     - abc pdr
+     - unbounded
+     - ARB_TIME
+   * - ``sys_gen_safety``
+     - ``rl_sys_gen`` as built (``GEN_LATENCY`` 4, ``GEN_SETTLE`` 8, 16
+       values, four tiles and banks)
+     - smtbmc yices
+     - unbounded (k-induction, depth 6)
+     - SAFE_TIME
+   * - ``sys_gen_safety_small``
+     - ``rl_sys_gen``, ``GEN_LATENCY`` 1, ``GEN_SETTLE`` 2
+     - smtbmc yices
+     - unbounded (k-induction, depth 6)
+     - SMALL_TIME
+   * - ``sys_gen_progress_small``
+     - ``rl_sys_gen``, ``GEN_LATENCY`` 1, ``GEN_SETTLE`` 2
+     - abc bmc3
+     - bounded, depth PROG_DEPTH
+     - PROG_TIME
+   * - ``xbar_req_bank``
+     - ``rl_xbar_req_bank`` as built (four sources, queues of four)
+     - abc pdr
+     - unbounded
+     - XBAR_TIME
+   * - Cover tasks (``fifo_cover``, ``arb_cover``, ``sys_gen_cover_small``,
+       ``xbar_req_bank_cover``)
+     - as above
+     - smtbmc yices
+     - depth 12, 24, 50 and 16
+     - COVER_TIME
+
+The whole target took TOTAL_TIME s on a shared machine.
+
+FIFO
+~~~~
+
+The harness runs a reference queue beside ``rl_fifo`` that shifts on every
+pop. In every cycle the count, ``o_empty``, ``o_full`` and the head must match
+it, so no entry is lost, duplicated or reordered. The inputs never push into a
+full FIFO unless it pops in the same cycle and never pop an empty one. Depth 3
+checks the pointer wrap of a depth that is not a power of two. The cover task
+reaches a full FIFO, a push and pop while full, and a refill after a wrap. A
+wrapping pointer planted in a copy fails the proof.
+
+Arbiter
+~~~~~~~
+
+The grant is one-hot or zero, only to requesters, present whenever there is a
+request, and ``o_grant_idx`` names it. For progress we assume that a request
+is held until it is granted in a cycle with ``i_advance``, and that
+``i_advance`` comes at most one cycle late while a grant is offered. A held
+request then waits at most 8 cycles before its advance with ``AGE_LIMIT`` 3
+and at most 7 with ``AGE_LIMIT`` 16. Both bounds are tight, because the
+proof with one cycle less fails. When every grant is taken at once the bound
+is 3 cycles (``N`` - 1). The bound does not hold for a requester that drops
+its request before the grant, as a crossbar source does when its room falls.
+
+Generation counter
+~~~~~~~~~~~~~~~~~~
+
+The harness keeps its own reuse bookkeeping for one value that the solver
+picks and keeps for the run, so every value is covered. After reset every
+value but 0 is free. A value becomes free again when a sweep has ended in all
+four banks whose ``o_sweep_start`` pulse came after the last cycle the value
+was current, in a cycle where no bank held it, and no bank has held it since
+that pulse. The proved properties are:
+
+* G only moves to G+1, and only to a free value.
+* A sweep starts only when every bank has ended the previous one.
+* A done goes only to a tile whose request is high, once per request, and
+  exactly ``GEN_LATENCY`` + 1 cycles after the first cycle that shows the G of
+  a move made while the request was pending.
+* With the progress bounds below, no request waits more than PROG_WAIT cycles
+  for its done.
+
+The environment holds each request until its done and drops it in the next
+cycle, pulses a bank's sweep done only while that bank sweeps, and raises a
+held bit for value g no later than ``GEN_SETTLE`` cycles after the last cycle
+in which ``o_gen`` showed g. The other held bits are free. One cycle later is
+too late: with that lag the reuse property fails at depth 47, so this is a
+timing rule the banks must keep. The induction needs invariants on the unit's
+own registers (retired, clean and covered bits of the watched value, the
+settle and delay counters, the sweep and batch state). The harness states
+them as assertions on hierarchical references, so they are proved too.
+
+The progress proof adds two bounds: every bank ends a sweep within 4 cycles,
+and no bank holds a value later than 40 cycles after it was last current. It
+is bounded. Within PROG_DEPTH cycles from reset, which include a wrap of G
+and advances that wait for a value to become free, no request waits more than
+PROG_WAIT cycles. A bound one cycle lower fails. The cover task reaches a
+value freed by a sweep, a done shared by two tiles and a blocked advance.
+
+Eight faults planted in a copy of ``rl_sys_gen`` were each run once by BMC to
+depth 90 without the helper invariants, and each failed one of the
+properties above: settle time ignored, held bits ignored, unclean values
+covered, no answer delay, the done cycle taken as a request, a sweep ended by
+one bank, the free check left out and a settle count one short.
+
+Crossbar request side
+~~~~~~~~~~~~~~~~~~~~~
+
+The beats of one source, picked by the solver, carry a running number modulo
+8 in their low data bits. ``rl_xbar_req_bank`` must hand them to the bank in
+that order, which rules out loss, duplication and reordering within a source,
+and it never holds more than five of them (queue and output register). Beats
+of the other sources have free contents, so a beat of another source labelled
+with the watched source fails the order check for some data. Sources push only
+while ready, and a first beat is followed by the last beat of its request.
+Room and the bank's ready are free. Popping the arbiter's choice while the
+lock is held, planted in a copy, fails the proof.
+
+What is not proved
+~~~~~~~~~~~~~~~~~~
+
+The ordering of ``rl_l2_wt`` (acknowledgments in push order) has no proof
+yet. Progress of the generation counter is bounded and shown only at the small
+setting. The arbiter bound assumes held requests. The concurrent assertions
+at the end of each module are not part of these proofs.

@@ -310,8 +310,8 @@ module rl_fv_sys_gen
     end
   end
 
-  // Reachability: a retired value freed by a sweep, a shared done, a
-  // blocked advance
+  // Reachability: a retired value freed by a sweep, a shared done and, with
+  // the progress bounds, an advance blocked on a value that is not free
   logic watch_retired_once_r;
 
   always_ff @(posedge i_clk) begin
@@ -326,7 +326,9 @@ module rl_fv_sys_gen
     if (check) begin
       c_freed : cover (watch_retired_once_r && !watch_current && watch_free_r);
       c_shared_done : cover ((acq_done & (acq_done - 1'b1)) != '0);
-      c_blocked : cover (advance_wait);
+      if (PROGRESS) begin
+        c_blocked : cover (advance_wait);
+      end
     end
   end
 

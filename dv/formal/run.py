@@ -17,18 +17,20 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 
-# Name, .sby file, task, what kind of proof it is
+# Name, .sby file, task, what kind of proof it is; the longest go first
 PROOFS = [
+    ("sys_gen_progress_small", "sys_gen.sby", "progress_small", "bounded (abc bmc3, depth 64)"),
+    ("sys_gen_cover_small", "sys_gen.sby", "cover_small", "cover, depth 50"),
+    ("xbar_req_bank", "xbar_req_bank.sby", "prove", "unbounded (abc pdr)"),
+    ("xbar_req_bank_cover", "xbar_req_bank.sby", "cover", "cover, depth 16"),
     ("fifo_depth3", "fifo.sby", "depth3", "unbounded (abc pdr)"),
     ("fifo_depth4", "fifo.sby", "depth4", "unbounded (abc pdr)"),
     ("fifo_cover", "fifo.sby", "cover", "cover, depth 12"),
     ("arb_age3", "arb.sby", "age3", "unbounded (abc pdr)"),
     ("arb_age16", "arb.sby", "age16", "unbounded (abc pdr)"),
     ("arb_cover", "arb.sby", "cover", "cover, depth 24"),
-    ("sys_gen_safety", "sys_gen.sby", "safety", "unbounded (k-induction, depth 6)"),
-    ("sys_gen_safety_small", "sys_gen.sby", "safety_small", "unbounded (k-induction, depth 6)"),
-    ("sys_gen_progress_small", "sys_gen.sby", "progress_small", "bounded (BMC)"),
-    ("sys_gen_cover_small", "sys_gen.sby", "cover_small", "cover, depth 30"),
+    ("sys_gen_safety", "sys_gen.sby", "safety", "unbounded (smtbmc k-induction, depth 6)"),
+    ("sys_gen_safety_small", "sys_gen.sby", "safety_small", "unbounded (smtbmc k-induction, depth 6)"),
 ]
 
 
