@@ -1081,41 +1081,41 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - ``rl_fifo``, ``WIDTH`` 2, ``DEPTH`` 3 and 4
      - abc pdr
      - unbounded
-     - FIFO_TIME
+     - 1.9 and 2.5
    * - ``arb_age3``, ``arb_age16``
      - ``rl_arb_rr_age``, ``N`` 4, ``AGE_LIMIT`` 3 and 16
      - abc pdr
      - unbounded
-     - ARB_TIME
+     - 2.4 and 6.0
    * - ``sys_gen_safety``
      - ``rl_sys_gen`` as built (``GEN_LATENCY`` 4, ``GEN_SETTLE`` 8, 16
        values, four tiles and banks)
      - smtbmc yices
      - unbounded (k-induction, depth 6)
-     - SAFE_TIME
+     - 2.6
    * - ``sys_gen_safety_small``
      - ``rl_sys_gen``, ``GEN_LATENCY`` 1, ``GEN_SETTLE`` 2
      - smtbmc yices
      - unbounded (k-induction, depth 6)
-     - SMALL_TIME
+     - 2.4
    * - ``sys_gen_progress_small``
      - ``rl_sys_gen``, ``GEN_LATENCY`` 1, ``GEN_SETTLE`` 2
      - abc bmc3
-     - bounded, depth PROG_DEPTH
-     - PROG_TIME
+     - bounded, depth 64
+     - 97
    * - ``xbar_req_bank``
      - ``rl_xbar_req_bank`` as built (four sources, queues of four)
      - abc pdr
      - unbounded
-     - XBAR_TIME
+     - 43
    * - Cover tasks (``fifo_cover``, ``arb_cover``, ``sys_gen_cover_small``,
        ``xbar_req_bank_cover``)
      - as above
      - smtbmc yices
      - depth 12, 24, 50 and 16
-     - COVER_TIME
+     - 1.0, 2.0, 100 and 14
 
-The whole target took TOTAL_TIME s on a shared machine.
+The whole target took 101 s of wall-clock time on a shared machine with eight cores.
 
 FIFO
 ~~~~
@@ -1156,25 +1156,26 @@ that pulse. The proved properties are:
 * A done goes only to a tile whose request is high, once per request, and
   exactly ``GEN_LATENCY`` + 1 cycles after the first cycle that shows the G of
   a move made while the request was pending.
-* With the progress bounds below, no request waits more than PROG_WAIT cycles
-  for its done.
+* With the progress bounds below, no request waits more than 16 cycles for
+  its done.
 
 The environment holds each request until its done and drops it in the next
 cycle, pulses a bank's sweep done only while that bank sweeps, and raises a
 held bit for value g no later than ``GEN_SETTLE`` cycles after the last cycle
 in which ``o_gen`` showed g. The other held bits are free. One cycle later is
-too late: with that lag the reuse property fails at depth 47, so this is a
-timing rule the banks must keep. The induction needs invariants on the unit's
-own registers (retired, clean and covered bits of the watched value, the
-settle and delay counters, the sweep and batch state). The harness states
-them as assertions on hierarchical references, so they are proved too.
+too late. With that lag, BMC at the small setting finds a 47-cycle trace in
+which G moves to a value that is not free, so this is a timing rule the banks
+must keep. The induction needs invariants on the unit's own registers
+(retired, clean and covered bits of the watched value, the settle and delay
+counters, the sweep and batch state). The harness states them as assertions
+on hierarchical references, so they are proved too.
 
 The progress proof adds two bounds: every bank ends a sweep within 4 cycles,
 and no bank holds a value later than 40 cycles after it was last current. It
-is bounded. Within PROG_DEPTH cycles from reset, which include a wrap of G
-and advances that wait for a value to become free, no request waits more than
-PROG_WAIT cycles. A bound one cycle lower fails. The cover task reaches a
-value freed by a sweep, a done shared by two tiles and a blocked advance.
+is bounded. In the first 64 cycles after reset, which include a wrap of G and
+advances that wait for a value to become free, no request waits more than 16
+cycles. A bound one cycle lower fails. The cover task reaches a value freed by
+a sweep, a done shared by two tiles and a blocked advance.
 
 Eight faults planted in a copy of ``rl_sys_gen`` were each run once by BMC to
 depth 90 without the helper invariants, and each failed one of the

@@ -1,19 +1,19 @@
 // Formal harness of rl_arb_rr_age: grant rules and bounded wait
 module rl_fv_arb #(
-  parameter int unsigned N = 4,
-  parameter int unsigned AGE_LIMIT = 3,
-  // Longest run of cycles with a grant and no advance
-  parameter int unsigned STALL = 1,
-  // Cycles a held request may wait before its advance
-  parameter int unsigned WAIT_BOUND = 16,
-  localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1,
-  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2),
-  localparam int unsigned STALL_W = $clog2(STALL + 2)
+    parameter int unsigned N = 4,
+    parameter int unsigned AGE_LIMIT = 3,
+    // Longest run of cycles with a grant and no advance
+    parameter int unsigned STALL = 1,
+    // Cycles a held request may wait before its advance
+    parameter int unsigned WAIT_BOUND = 16,
+    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1,
+    localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2),
+    localparam int unsigned STALL_W = $clog2(STALL + 2)
 ) (
-  input logic         i_clk,
-  input logic         i_rst_n,
-  input logic [N-1:0] i_req,
-  input logic         i_advance
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input logic [N-1:0] i_req,
+    input logic         i_advance
 );
 
   logic [    N-1:0] grant;
@@ -21,16 +21,16 @@ module rl_fv_arb #(
   logic             valid;
 
   rl_arb_rr_age #(
-    .N        (N),
-    .AGE_LIMIT(AGE_LIMIT)
+      .N        (N),
+      .AGE_LIMIT(AGE_LIMIT)
   ) u_arb (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_req      (i_req),
-    .i_advance  (i_advance),
-    .o_grant    (grant),
-    .o_grant_idx(grant_idx),
-    .o_valid    (valid)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (i_req),
+      .i_advance  (i_advance),
+      .o_grant    (grant),
+      .o_grant_idx(grant_idx),
+      .o_valid    (valid)
   );
 
   // Reset in the first cycle

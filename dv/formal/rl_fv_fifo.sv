@@ -1,14 +1,14 @@
 // Formal harness of rl_fifo: the FIFO against a shifting reference queue
 module rl_fv_fifo #(
-  parameter int unsigned WIDTH = 2,
-  parameter int unsigned DEPTH = 3,
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH = 2,
+    parameter  int unsigned DEPTH = 3,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-  input logic             i_clk,
-  input logic             i_rst_n,
-  input logic             i_push,
-  input logic [WIDTH-1:0] i_data,
-  input logic             i_pop
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_push,
+    input logic [WIDTH-1:0] i_data,
+    input logic             i_pop
 );
 
   logic [WIDTH-1:0] data;
@@ -17,22 +17,22 @@ module rl_fv_fifo #(
   logic [CNT_W-1:0] count;
 
   rl_fifo #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) u_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (i_push),
-    .i_data (i_data),
-    .i_pop  (i_pop),
-    .o_data (data),
-    .o_empty(empty),
-    .o_full (full),
-    .o_count(count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_push),
+      .i_data (i_data),
+      .i_pop  (i_pop),
+      .o_data (data),
+      .o_empty(empty),
+      .o_full (full),
+      .o_count(count)
   );
 
   // Reference queue, head in entry 0
-  logic [WIDTH-1:0] ref_q  [DEPTH];
+  logic [WIDTH-1:0] ref_q[DEPTH];
   logic [CNT_W-1:0] ref_count;
 
   always_ff @(posedge i_clk) begin

@@ -2,32 +2,32 @@
 module rl_fv_sys_gen
   import rl_pkg::*;
 #(
-  parameter int unsigned GEN_LATENCY = 4,
-  parameter int unsigned GEN_SETTLE = 8,
-  // Latest cycle, counted from the last cycle a value was current, in which
-  // a bank may raise its held bit for that value
-  parameter int unsigned HELD_LAG = GEN_SETTLE,
-  // Invariants on the unit's state that induction needs; off for BMC runs
-  // that must fail on the properties themselves
-  parameter bit HELPERS = 1'b1,
-  // Progress only: the environment's bounds and the wait to prove
-  parameter bit PROGRESS = 1'b0,
-  parameter int unsigned HOLD_BOUND = 4,
-  parameter int unsigned SWEEP_BOUND = 4,
-  parameter int unsigned WAIT_BOUND = 64,
-  localparam int unsigned AGE_MAX = ((HELD_LAG > HOLD_BOUND) ? HELD_LAG : HOLD_BOUND) + 1,
-  localparam int unsigned AGE_W = $clog2(AGE_MAX + 1),
-  localparam int unsigned LAT_W = $clog2(GEN_LATENCY + 2),
-  localparam int unsigned SWEEP_W = $clog2(SWEEP_BOUND + 2),
-  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2)
+    parameter int unsigned GEN_LATENCY = 4,
+    parameter int unsigned GEN_SETTLE = 8,
+    // Latest cycle, counted from the last cycle a value was current, in which
+    // a bank may raise its held bit for that value
+    parameter int unsigned HELD_LAG = GEN_SETTLE,
+    // Invariants on the unit's state that induction needs; off for BMC runs
+    // that must fail on the properties themselves
+    parameter bit HELPERS = 1'b1,
+    // Progress only: the environment's bounds and the wait to prove
+    parameter bit PROGRESS = 1'b0,
+    parameter int unsigned HOLD_BOUND = 4,
+    parameter int unsigned SWEEP_BOUND = 4,
+    parameter int unsigned WAIT_BOUND = 64,
+    localparam int unsigned AGE_MAX = ((HELD_LAG > HOLD_BOUND) ? HELD_LAG : HOLD_BOUND) + 1,
+    localparam int unsigned AGE_W = $clog2(AGE_MAX + 1),
+    localparam int unsigned LAT_W = $clog2(GEN_LATENCY + 2),
+    localparam int unsigned SWEEP_W = $clog2(SWEEP_BOUND + 2),
+    localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2)
 ) (
-  input logic                         i_clk,
-  input logic                         i_rst_n,
-  input logic [  N_CU-1:0]            i_acq_req,
-  input logic [N_BANK-1:0]            i_sweep_done,
-  input logic [N_BANK-1:0][N_GEN-1:0] i_gen_held,
-  // Value whose reuse is checked, any value but fixed for the run
-  input logic [L2_GEN_W-1:0]          i_watch
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic [    N_CU-1:0]            i_acq_req,
+    input logic [  N_BANK-1:0]            i_sweep_done,
+    input logic [  N_BANK-1:0][N_GEN-1:0] i_gen_held,
+    // Value whose reuse is checked, any value but fixed for the run
+    input logic [L2_GEN_W-1:0]            i_watch
 );
 
   logic [    N_CU-1:0] acq_done;
@@ -36,18 +36,18 @@ module rl_fv_sys_gen
   logic                sweep_start;
 
   rl_sys_gen #(
-    .GEN_LATENCY(GEN_LATENCY),
-    .GEN_SETTLE (GEN_SETTLE)
+      .GEN_LATENCY(GEN_LATENCY),
+      .GEN_SETTLE (GEN_SETTLE)
   ) u_gen (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_acq_req     (i_acq_req),
-    .o_acq_done    (acq_done),
-    .o_gen         (gen),
-    .o_advance_wait(advance_wait),
-    .o_sweep_start (sweep_start),
-    .i_sweep_done  (i_sweep_done),
-    .i_gen_held    (i_gen_held)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_acq_req     (i_acq_req),
+      .o_acq_done    (acq_done),
+      .o_gen         (gen),
+      .o_advance_wait(advance_wait),
+      .o_sweep_start (sweep_start),
+      .i_sweep_done  (i_sweep_done),
+      .i_gen_held    (i_gen_held)
   );
 
   // Reset in the first cycle
@@ -231,7 +231,7 @@ module rl_fv_sys_gen
   // stays up longer than HOLD_BOUND cycles after its value was current
   if (PROGRESS) begin : g_progress
     logic [AGE_W-1:0] age_r[N_GEN];
-    logic [AGE_W-1:0] age[N_GEN];
+    logic [AGE_W-1:0] age  [N_GEN];
 
     always_comb begin
       for (int unsigned value = 0; value < N_GEN; value++) begin
@@ -280,18 +280,23 @@ module rl_fv_sys_gen
         h_clean_retired : assert (!watch_clean || watch_retired);
         h_covered_clean : assert (!watch_covered || watch_clean);
         h_covered_run : assert (!watch_covered || u_gen.sweep_run_r);
-        h_ranges : assert ((u_gen.settle_r <= GEN_SETTLE) && (u_gen.delay_r <= GEN_LATENCY)
+        h_ranges :
+        assert ((u_gen.settle_r <= GEN_SETTLE) && (u_gen.delay_r <= GEN_LATENCY)
                           && (watch_age_r <= AGE_W'(AGE_MAX)));
         h_current : assert (!watch_current || !watch_retired);
         h_covered_armed : assert (!watch_covered || sweep_start || watch_armed_r || watch_free_r);
         h_clean_held : assert (!watch_clean || (!watch_held_r && (watch_age > AGE_W'(HELD_LAG))));
-        h_settle_age : assert (watch_current || (watch_age > AGE_W'(u_gen.settle_r))
+        h_settle_age :
+        assert (watch_current || (watch_age > AGE_W'(u_gen.settle_r))
                                || (watch_age == AGE_W'(AGE_MAX)));
-        h_idle : assert (u_gen.sweep_run_r || ((bank_run_r == '0) && (u_gen.sweep_done_r == '0)
+        h_idle :
+        assert (u_gen.sweep_run_r || ((bank_run_r == '0) && (u_gen.sweep_done_r == '0)
                                               && (u_gen.swept_r == '0) && !sweep_start));
-        h_running : assert (!u_gen.sweep_run_r || sweep_start
+        h_running :
+        assert (!u_gen.sweep_run_r || sweep_start
                             || (bank_run_r == ~(u_gen.swept_r | u_gen.sweep_done_r)));
-        h_start : assert (!sweep_start || (u_gen.sweep_run_r && (u_gen.swept_r == '0)
+        h_start :
+        assert (!sweep_start || (u_gen.sweep_run_r && (u_gen.swept_r == '0)
                                            && (u_gen.sweep_done_r == '0)));
         h_held : assert (u_gen.held_r[i_watch] == watch_held_r);
         h_gen : assert (gen_r == gen || moved);

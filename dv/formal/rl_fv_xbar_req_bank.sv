@@ -4,17 +4,17 @@
 module rl_fv_xbar_req_bank
   import rl_pkg::*;
 #(
-  localparam int unsigned SEQ_W = 3,
-  localparam int unsigned HELD_MAX = XREQ_DEPTH + 1
+    localparam int unsigned SEQ_W = 3,
+    localparam int unsigned HELD_MAX = XREQ_DEPTH + 1
 ) (
-  input logic                   i_clk,
-  input logic                   i_rst_n,
-  input logic  [N_CU-1:0]       i_push,
-  input xreq_t [N_CU-1:0]       i_push_beat,
-  input logic  [N_CU-1:0]       i_room,
-  input logic                   i_req_ready,
-  // Source whose order is checked, any source but fixed for the run
-  input logic  [CU_W-1:0]       i_watch
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic  [N_CU-1:0] i_push,
+    input xreq_t [N_CU-1:0] i_push_beat,
+    input logic  [N_CU-1:0] i_room,
+    input logic             i_req_ready,
+    // Source whose order is checked, any source but fixed for the run
+    input logic  [CU_W-1:0] i_watch
 );
 
   logic  [N_CU-1:0] ready;
@@ -23,16 +23,16 @@ module rl_fv_xbar_req_bank
   logic  [N_CU-1:0] grant;
 
   rl_xbar_req_bank u_bank (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_push     (i_push),
-    .i_push_beat(i_push_beat),
-    .o_ready    (ready),
-    .i_room     (i_room),
-    .o_req_valid(req_valid),
-    .o_req      (req),
-    .i_req_ready(i_req_ready),
-    .o_grant    (grant)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (i_push),
+      .i_push_beat(i_push_beat),
+      .o_ready    (ready),
+      .i_room     (i_room),
+      .o_req_valid(req_valid),
+      .o_req      (req),
+      .i_req_ready(i_req_ready),
+      .o_grant    (grant)
   );
 
   // Reset in the first cycle

@@ -36,7 +36,7 @@ PROOFS = [
 
 def run(proof, build: Path, timeout: int):
     name, sby, task, kind = proof
-    prefix = build / Path(sby).stem
+    prefix = build / name
     command = ["sby", "-f", "--prefix", str(prefix), sby, task]
     start = time.monotonic()
     try:
