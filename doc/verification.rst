@@ -1048,7 +1048,7 @@ Some rules cannot be seen at the ports, or only loosely:
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys proofs of four units at small sizes. Each
+``make formal`` runs SymbiYosys proofs of five units at small sizes. Each
 proof is one task of a ``.sby`` file in ``dv/formal``, and each unit has a
 small harness module that instantiates it, assumes its input protocol and
 states the properties as immediate assertions. Yosys takes only immediate
@@ -1081,41 +1081,48 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - ``rl_fifo``, ``WIDTH`` 2, ``DEPTH`` 3 and 4
      - abc pdr
      - unbounded
-     - 1.9 and 2.5
+     - 3.3 and 5.5
    * - ``arb_age3``, ``arb_age16``
      - ``rl_arb_rr_age``, ``N`` 4, ``AGE_LIMIT`` 3 and 16
      - abc pdr
      - unbounded
-     - 2.4 and 6.0
+     - 4.3 and 10
    * - ``sys_gen_safety``
      - ``rl_sys_gen`` as built (``GEN_LATENCY`` 4, ``GEN_SETTLE`` 8, 16
        values, four tiles and banks)
      - smtbmc yices
      - unbounded (k-induction, depth 6)
-     - 2.6
+     - 3.7
    * - ``sys_gen_safety_small``
      - ``rl_sys_gen``, ``GEN_LATENCY`` 1, ``GEN_SETTLE`` 2
      - smtbmc yices
      - unbounded (k-induction, depth 6)
-     - 2.4
+     - 3.8
    * - ``sys_gen_progress_small``
      - ``rl_sys_gen``, ``GEN_LATENCY`` 1, ``GEN_SETTLE`` 2
      - abc bmc3
      - bounded, depth 64
-     - 97
+     - 256
    * - ``xbar_req_bank``
      - ``rl_xbar_req_bank`` as built (four sources, queues of four)
      - abc pdr
      - unbounded
-     - 43
+     - 85
+   * - ``l2_wt``
+     - ``rl_l2_wt`` as built (eight entries, two lines)
+     - smtbmc yices
+     - unbounded (k-induction, depth 8)
+     - 10
    * - Cover tasks (``fifo_cover``, ``arb_cover``, ``sys_gen_cover_small``,
-       ``xbar_req_bank_cover``)
+       ``xbar_req_bank_cover``, ``l2_wt_cover``)
      - as above
      - smtbmc yices
-     - depth 12, 24, 50 and 16
-     - 1.0, 2.0, 100 and 14
+     - depth 12, 24, 50, 16 and 48
+     - 2.7, 3.3, 260, 23 and 225
 
-The whole target took 101 s of wall-clock time on a shared machine with eight cores.
+The whole target took 260 s of wall-clock time on a shared machine with eight
+cores and a load average of about 25, and 101 s without ``l2_wt`` at a lower
+load.
 
 FIFO
 ~~~~
@@ -1196,10 +1203,32 @@ while ready, and a first beat is followed by the last beat of its request.
 Room and the bank's ready are free. Popping the arbiter's choice while the
 lock is held, planted in a copy, fails the proof.
 
+Write-through unit
+~~~~~~~~~~~~~~~~~~
+
+Every push to ``rl_l2_wt`` carries a running number modulo 16 in the low bits
+of its line address and of its response's old value. The AWs must leave in
+that order, an acknowledgment is offered exactly while a B has returned that
+has not been acknowledged, the acknowledgments carry the responses in push
+order, and each carries the error of its own B. At most eight writes are
+inside. The environment pushes only while ``o_free`` is non-zero, returns a B
+only for a burst whose last W beat has gone, takes an acknowledgment only
+while one is offered, and gives the Bs an error pattern that alternates with
+their number from a start the solver picks. The AW, W and B readies and
+valids are otherwise free. As for the generation counter, the induction needs
+invariants on the unit's pointers, counts and queued entries, stated on
+hierarchical references. Acknowledgments offered before their B, planted in a
+copy, fail the order and error checks, and an AW register that never loads
+from the push fails the invariants. The cover task reaches all eight entries
+in use and the ninth acknowledgment, which reuses an entry.
+
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
-The ordering of ``rl_l2_wt`` (acknowledgments in push order) has no proof
-yet. Progress of the generation counter is bounded and shown only at the small
-setting. The arbiter bound assumes held requests. The concurrent assertions
-at the end of each module are not part of these proofs.
+Progress of the generation counter is bounded and shown only at the small
+setting. The arbiter bound assumes held requests. The crossbar proof covers
+one bank input and the order within a source, not fairness between sources
+or the back-to-back delivery of a store's two beats. The write-through proof
+does not look at W data, strobes, the lookup port or the error event. The
+concurrent assertions at the end of each module are not part of these proofs,
+and the harness properties are not yet concurrent assertions in the RTL.
