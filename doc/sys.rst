@@ -58,6 +58,14 @@ starts, and it is *free* again when that sweep has ended in all four banks.
 After reset every value except 0 is free, because the tag walk has cleared
 every line.
 
+The settle time is a contract with the banks. A bank must raise its held bit
+for g no later than ``GEN_SETTLE`` cycles after the last cycle in which
+``o_gen`` showed g. With one cycle more, the bounded proof of ``make formal``
+finds a 47-cycle trace in which G moves to a value that is not free. In the
+banks the held bit rises in the cycle after the allocation at P2, which takes
+``o_gen`` without a register, so it shows at most one cycle after ``o_gen``
+last showed g.
+
 .. list-table:: Value bookkeeping in ``rl_sys_gen``
    :header-rows: 1
 

@@ -89,6 +89,15 @@ module rl_arb_rr_age #(
   a_advance_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> o_valid)
   else $error("rl_arb_rr_age: advance without a grant");
+
+  a_valid_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (i_req != '0))
+  else $error("rl_arb_rr_age: valid does not follow the requests");
+
+  a_aged_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (aged != '0) |-> ((o_grant & aged) != '0))
+  else $error("rl_arb_rr_age: aged requester passed over");
 `endif
 
 endmodule

@@ -72,6 +72,11 @@ module rl_fifo #(
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH))
   else $error("rl_fifo: count out of range");
+
+  a_ptr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((32'(wr_ptr_r) + DEPTH - 32'(rd_ptr_r)) % DEPTH) == (32'(count_r) % DEPTH))
+  else $error("rl_fifo: pointers disagree with the count");
 `endif
 
 endmodule

@@ -230,6 +230,15 @@ module rl_sys_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (sweep_done_r & swept_r) == '0)
   else $error("rl_sys_gen: bank finished one sweep twice");
 
+  a_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (done_r & $past(done_r)) == '0)
+  else $error("rl_sys_gen: two dones for one request");
+
+  a_gen_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (gen_r != $past(gen_r)) |-> (gen_r == $past(gen_next)))
+  else $error("rl_sys_gen: generation moved by more than one");
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_begin |-> !sweep_run_r)
   else $error("rl_sys_gen: sweep started while one runs");
