@@ -487,7 +487,9 @@ behind its latency stages. Window lines start with random bytes in host
 memory. Every test also goes through the scoreboard, which judges CU loads and
 host reads with the host memory rules of the reference model. Where the
 specification's generation rules promise more than the model checks (see Host
-memory), the test checks the data itself.
+memory), the test checks the data itself. Other traffic can keep the
+environment's watchdog quiet while one request starves, so the tests' own
+acquires and single loads fail when they stay unanswered for 3,000 cycles.
 
 Two more litmus tests in ``test_litmus.py`` treat the host as a thread that
 reads and writes host memory at once, in program order, with random delays.
@@ -542,9 +544,11 @@ reader's loads are ordered, and the log shows how often it occurs otherwise.
    * - ``test_dr07_scrub_priority``
      - Design-review finding 7. 120 warps spin on a CAS-acquire lock in one
        bank while three warps of another CU take turns at 50 system acquires,
-       loading window lines of that bank between them. Every acquire answers within 3,000 cycles,
-       ``GENERATION`` steps by one each time, lock holders release and never
-       overlap
+       loading window lines of that bank between them. Every acquire and load
+       answers within 3,000 cycles, ``GENERATION`` steps by one each time, and
+       lock holders release and never overlap. Each CAS stores its own nonce,
+       which keeps the old values of the hot word apart for the model's chain
+       check
    * - ``test_system_acquire_refill_race``
      - Second-reading case R2. The host rewrites a window line that the L2
        holds at the current generation, and while one warp's system acquire
