@@ -84,10 +84,20 @@ one, and the beat size is 32 B.
 Fill storage and hand-over
 --------------------------
 
-Fill storage is one ``rl_ram_1r1w`` of 64 rows by 512 bits, which maps to
-eight 64x64 register-file macros. Row ``{mshr, half}`` holds sectors 0 and 1
-or 2 and 3 of one MSHR, and each R beat is written under a 256-bit mask, so
-``o_r_ready`` is always high after reset. The write port only ever serves R.
+Fill storage is two ``rl_ram_1r1w`` of 64 rows by 256 bits, one per sector
+column, and each maps to four 64x64 register-file macros. Row ``{mshr, half}``
+holds sectors 0 and 1 or 2 and 3 of one MSHR. The even sectors (0 and 2) go to
+column 0 and the odd ones to column 1. An R beat writes a whole row of the
+column its sector selects, with an all-ones mask, so ``o_r_ready`` is always
+high after reset. The write port only ever serves R.
+
+We split the storage by column for timing. With one 512-bit RAM the beat's
+sector would drive a write mask over 512 macro pins, while now it drives
+the write enable of four macros per column. The beat's MSHR is decoded once
+into a one-hot vector, and every MSHR updates its own state (including the
+error bit of its own ``beat_sector``), so the looked-up sector feeds only the
+fill storage. Both columns are read with the same address, so the read-out
+is unchanged.
 
 MSHRs with no waiting or open burst are picked round robin. The read-out
 takes three cycles, reading half 0, then half 1 while half 0 is held, then

@@ -271,8 +271,9 @@ Units alone
 These figures are from ``make synth SYN_DESIGN=<unit>`` at the slow corner
 before placement. Every unit is synthesized alone, with its ports constrained
 as if they were the ports of the top. The ``rl_l1`` row is the tile after the
-changes below. The other two rows were measured on earlier sources and were
-not repeated.
+changes below, and the ``rl_l2_bank`` row is the bank with the MSHR file
+described under L2 bank. The ``rl_xbar`` and ``rl_mem_mux`` rows were measured
+on earlier sources and were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -290,9 +291,9 @@ not repeated.
      - 0
      - 1506.9
    * - ``rl_l2_bank``
-     - 222,089
+     - 217,479
      - 39
-     - -3335.6
+     - 550.7
    * - ``rl_mem_mux``
      - 3,260
      - 0
@@ -314,57 +315,68 @@ splits it by unit as follows.
      - Macros
      - Worst setup slack (ps)
    * - ``u_pipe``
-     - 137,615
+     - 136,557
      - 31
-     - 627.0
+     - 550.7
    * - ``u_mshr``
-     - 64,413
+     - 60,869
      - 8
-     - -3335.6
+     - 555.2
    * - ``u_wt``
-     - 20,060
+     - 20,052
      - 0
      - 1926.2
    * - Output ports
      -
      -
-     - 1691.8
+     - 1757.7
 
-The negative slack is an unbuffered-fanout artefact. All 384 failing endpoints
-(256 write-mask pins of the fill storage macros and 128 MSHR state bits) lie
-behind one net. Fill storage writes one 256-bit sector into a 512-bit row, so
-its write mask is just the low bit of the beat's sector and the inverse of
-that bit, and each of the two drives 256 mask pins inside ``rl_ram_1r1w``.
-Yosys leaves both nets unbuffered, and their two driving cells take 1409 ps
-and 3477 ps. The state bits fail only because Yosys feeds them from the same
-two cells. ``report.py`` shows a largest fanout of 263 on this path, while no
-other path of the bank comes close to failing.
+No endpoint fails, and the total negative slack is zero. ``synth_check.txt``
+reports no problem, and the Yosys logs no longer warn about an undriven wire
+in ``rl_l2_mshr``.
 
-We checked the artefact in two ways, both by hand outside ``make synth``:
+An earlier MSHR file failed 384 endpoints in this run (worst -3335.6 ps), and
+2,176 in the whole top. Fill storage was one 512-bit RAM written under a mask
+that was uniform over each 256-bit sector. The beat's sector, looked up
+through the 32 MSHRs, drove that mask over 512 macro pins and the error bit of
+every MSHR, on nets with a fanout of about 260 that Yosys does not buffer. The
+MSHR file now keeps one 256-bit RAM per sector column with an all-ones mask,
+so the beat's sector only selects which of the two write enables is asserted.
+It decodes the beat's MSHR once into a one-hot vector, and each MSHR updates
+its own state from its own beat sector. No cycle was added on the R path.
 
-* In OpenSTA, with the 512 mask pins disconnected from their nets as if an
-  ideal buffer tree drove them, nothing fails. The worst slack is 578.6 ps and
-  the total negative slack is zero. The mask bit is ready at 1364 ps, and the
-  macro needs it 50 ps before the clock edge, which leaves about 1.7 ns for its
-  buffer tree and wires.
-* OpenROAD's ``repair_design`` with a maximum fanout of 16, run on the
-  synthesized netlist with every cell placed at one point so that wires cost
-  nothing, inserts 2,924 buffers. The worst slack becomes 198.6 ps, still on
-  the mask, and the total negative slack is zero. With every load in one spot
-  the resizer builds a chain of about 20 buffers instead of a tree, so this
-  figure overstates what buffering costs.
+We took the R paths from the same netlist with OpenSTA, by hand outside
+``make synth``. They start at ``i_r_valid`` with the 30 % input delay, so in
+the top, where ``i_r`` comes from the R register of the DRAM port multiplexer,
+they have more room.
 
-Note that the path starts at ``i_r_valid`` with the 30 % input delay. In the
-top, ``i_r`` comes from the R register of the DRAM port multiplexer, so the
-real path has more room.
+.. list-table::
+   :header-rows: 1
 
-The worst real path starts at ``i_gen`` and runs through the generation
-checks and the P2 decision into the MSHR state. It has 35 cells, a largest
-fanout of 10 and 578.6 ps of slack. The worst path between registers starts at
-the P2 line address, goes through the lookup of the 32 MSHRs, the decision and
-the allocation, and ends at the MSHR state. It has 46 cells and 852.7 ps of
-slack. These margins are before wiring, and they are what placement has to
-keep.
+   * - Endpoint
+     - Worst setup slack (ps)
+     - Largest fanout on the path
+   * - Fill storage ``wen_in`` (8 pins)
+     - 1500.1
+     - 10
+   * - Fill storage ``waddr_in``
+     - 1420.0
+     - 10
+   * - Fill storage ``wdata_in``
+     - 1854.6
+     - 10
+   * - MSHR state
+     - 1479.4
+     - 17
+
+The worst path of the bank starts at ``i_gen`` and runs through the
+generation checks and the P2 decision into a replay entry. It has 35 cells, a
+largest fanout of 10 and 550.7 ps of slack. The worst path into the MSHR state
+is the same kind, with 34 cells and 555.2 ps. The worst path between
+registers starts at the P2 line address, goes through the lookup of the 32
+MSHRs and the decision, and ends at a replay entry. It has 45 cells and
+903.1 ps of slack. These margins are before wiring, and they are what
+placement has to keep.
 
 Where the tile's cells go
 -------------------------

@@ -160,6 +160,7 @@ module rl_l2_mshr
   logic                           ar_any;
   logic                           ar_load;
   logic        [    N_SECTOR-1:0] ar_span;
+  logic        [     LADDR_W-1:0] ar_laddr;
   sector_idx_t                    ar_first;
   sector_idx_t                    ar_last;
   logic                           ar_valid_r;
@@ -171,6 +172,7 @@ module rl_l2_mshr
   logic                           host_ar_any;
   logic                           host_ar_load;
   logic        [    N_SECTOR-1:0] host_ar_span;
+  logic        [     LADDR_W-1:0] host_ar_laddr;
   sector_idx_t                    host_ar_first;
   sector_idx_t                    host_ar_last;
   logic                           host_ar_valid_r;
@@ -190,11 +192,13 @@ module rl_l2_mshr
   logic                           beat_valid;
   axi_r_t                         beat;
   logic        [   L2_MSHR_W-1:0] r_idx;
+  logic        [    L2_MSHRS-1:0] r_entry;
+  logic        [    L2_MSHRS-1:0] r_hit;
   sector_idx_t                    r_sector;
+  logic        [     LADDR_W-1:0] r_laddr;
   logic                           r_err;
   logic        [  FILL_ROW_W-1:0] ram_waddr;
-  logic        [      HALF_W-1:0] ram_wdata;
-  logic        [      HALF_W-1:0] ram_wmask;
+  logic        [HALF_SECTORS-1:0] ram_we;
   logic                           ram_re;
   logic        [  FILL_ROW_W-1:0] ram_raddr;
   logic        [      HALF_W-1:0] ram_rdata;
@@ -317,6 +321,22 @@ module rl_l2_mshr
   assign ar_first = first_of(ar_span);
   assign ar_last  = last_of(ar_span);
 
+  // The granted line goes through an AND-OR over the one-hot grants. An
+  // indexed read of line_r inside the address concatenation left Yosys with
+  // an undriven wire.
+  always_comb begin
+    ar_laddr      = '0;
+    host_ar_laddr = '0;
+    for (int unsigned entry = 0; entry < L2_MSHRS; entry++) begin
+      if (ar_grant[entry]) begin
+        ar_laddr |= line_r[entry].laddr;
+      end
+      if (host_ar_grant[entry]) begin
+        host_ar_laddr |= line_r[entry].laddr;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_valid_r <= 1'b0;
@@ -330,7 +350,7 @@ module rl_l2_mshr
   always_ff @(posedge i_clk) begin
     if (ar_load) begin
       ar_r.id    <= HOST_ID_W'({BANK[0], ar_idx});
-      ar_r.addr  <= {line_r[ar_idx].laddr, ar_first, $clog2(SECTOR_BYTES)'(0)};
+      ar_r.addr  <= {ar_laddr, ar_first, $clog2(SECTOR_BYTES)'(0)};
       ar_r.len   <= 8'(ar_last - ar_first);
       ar_r.size  <= AXI_SIZE_32B;
       ar_r.burst <= AXI_BURST_INCR;
@@ -371,7 +391,7 @@ module rl_l2_mshr
   always_ff @(posedge i_clk) begin
     if (host_ar_load) begin
       host_ar_r.id    <= {BANK_W'(BANK), host_ar_idx};
-      host_ar_r.addr  <= {line_r[host_ar_idx].laddr, host_ar_first, $clog2(SECTOR_BYTES)'(0)};
+      host_ar_r.addr  <= {host_ar_laddr, host_ar_first, $clog2(SECTOR_BYTES)'(0)};
       host_ar_r.len   <= 8'(host_ar_last - host_ar_first);
       host_ar_r.size  <= AXI_SIZE_32B;
       host_ar_r.burst <= AXI_BURST_INCR;
@@ -409,31 +429,47 @@ module rl_l2_mshr
   assign beat_valid = r_fire || host_r_pop;
   assign beat       = r_fire ? i_r : host_r_head;
   assign r_idx      = beat.id[L2_MSHR_W-1:0];
-  assign r_sector   = state_r[r_idx].beat_sector;
   assign r_err      = (beat.resp != AXI_RESP_OKAY);
-  assign ram_waddr  = {r_idx, r_sector[SECTOR_IDX_W-1]};
-  assign ram_wdata  = {HALF_SECTORS{beat.data}};
 
+  // The beat's MSHR is decoded once, and its sector and line come through an
+  // AND-OR over the one-hot entry. Each entry then updates from its own
+  // state, so the selected sector only reaches the fill storage.
   always_comb begin
-    for (int unsigned sector = 0; sector < HALF_SECTORS; sector++) begin
-      ram_wmask[sector*SECTOR_W+:SECTOR_W] = {SECTOR_W{r_sector[0] == sector[0]}};
+    r_sector = '0;
+    r_laddr  = '0;
+    for (int unsigned entry = 0; entry < L2_MSHRS; entry++) begin
+      r_entry[entry] = (r_idx == L2_MSHR_W'(entry));
+      r_hit[entry]   = beat_valid && r_entry[entry];
+      if (r_entry[entry]) begin
+        r_sector |= state_r[entry].beat_sector;
+        r_laddr  |= line_r[entry].laddr;
+      end
     end
   end
 
-  // Rows are {MSHR, half}, so a line comes out in two reads
-  rl_ram_1r1w #(
-      .DEPTH(FILL_ROWS),
-      .WIDTH(HALF_W)
-  ) u_fill_ram (
-      .i_clk  (i_clk),
-      .i_re   (ram_re),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata),
-      .i_we   (beat_valid),
-      .i_waddr(ram_waddr),
-      .i_wdata(ram_wdata),
-      .i_wmask(ram_wmask)
-  );
+  assign ram_waddr = {r_idx, r_sector[SECTOR_IDX_W-1]};
+
+  // Fill storage, one RAM per sector column of a half line. Rows are
+  // {MSHR, half}, so a line comes out in two reads. Each beat writes a whole
+  // row of one column, which keeps the write enable on a few macro pins
+  // instead of a mask that fans out over the full row.
+  for (genvar column = 0; column < HALF_SECTORS; column++) begin : g_fill_col
+    assign ram_we[column] = beat_valid && (r_sector[0] == column[0]);
+
+    rl_ram_1r1w #(
+        .DEPTH(FILL_ROWS),
+        .WIDTH(SECTOR_W)
+    ) u_fill_ram (
+        .i_clk  (i_clk),
+        .i_re   (ram_re),
+        .i_raddr(ram_raddr),
+        .o_rdata(ram_rdata[column*SECTOR_W+:SECTOR_W]),
+        .i_we   (ram_we[column]),
+        .i_waddr(ram_waddr),
+        .i_wdata(beat.data),
+        .i_wmask('1)
+    );
+  end
 
   // Fill read-out
   always_comb begin
@@ -518,7 +554,6 @@ module rl_l2_mshr
       logic                       ar_take;
       sector_idx_t                take_first;
       sector_idx_t                take_last;
-      logic                       r_hit;
       logic                       r_close;
       logic        [BURSTS_W-1:0] still_open;
       logic        [N_SECTOR-1:0] new_sectors;
@@ -529,7 +564,6 @@ module rl_l2_mshr
       ar_take          = dram_take || (host_ar_load && host_ar_grant[entry]);
       take_first       = dram_take ? ar_first : host_ar_first;
       take_last        = dram_take ? ar_last : host_ar_last;
-      r_hit            = beat_valid && (r_idx == L2_MSHR_W'(entry));
       new_sectors      = i_merge_sectors & ~state_r[entry].sectors;
       state_nxt[entry] = state_r[entry];
 
@@ -550,15 +584,15 @@ module rl_l2_mshr
       end
 
       // Open and close bursts
-      if (r_hit && r_err) begin
-        state_nxt[entry].err[r_sector] = 1'b1;
+      if (r_hit[entry] && r_err) begin
+        state_nxt[entry].err[state_r[entry].beat_sector] = 1'b1;
       end
-      r_close    = r_hit && beat.last;
+      r_close    = r_hit[entry] && beat.last;
       still_open = state_r[entry].bursts - BURSTS_W'(r_close);
       if (r_close) begin
         state_nxt[entry].beat_sector = state_r[entry].next_first;
         state_nxt[entry].head_last   = state_r[entry].next_last;
-      end else if (r_hit) begin
+      end else if (r_hit[entry]) begin
         state_nxt[entry].beat_sector = state_r[entry].beat_sector + 1'b1;
       end
       if (ar_take && (still_open == '0)) begin
@@ -686,10 +720,10 @@ module rl_l2_mshr
 
   always_ff @(posedge i_clk) begin
     if (rd_err_new && (!rd_err_pend_r || rd_err_sent)) begin
-      rd_err_addr_r <= {line_r[r_idx].laddr, LINE_OFF_W'(0)};
+      rd_err_addr_r <= {r_laddr, LINE_OFF_W'(0)};
     end
     if (host_err_new && (!host_err_pend_r || host_err_sent)) begin
-      host_err_addr_r <= {line_r[r_idx].laddr, LINE_OFF_W'(0)};
+      host_err_addr_r <= {r_laddr, LINE_OFF_W'(0)};
     end
     if (wb_err_valid && (!wb_err_pend_r || wb_err_sent)) begin
       wb_err_addr_r <= {wb_err_laddr, LINE_OFF_W'(0)};
