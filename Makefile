@@ -124,7 +124,7 @@ synth:
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/report.py --work $(SYN_BUILD) --design $(SYN_DESIGN) $(SYN_EXPECT)
 
 # Planted faults of the units whose own tests pass
-MUTANT_UNITS ?= common xbar l1 l2 l2_mshr atom csr
+MUTANT_UNITS ?= common xbar l1 l2 l2_mshr atom csr sys
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --build $(BUILD)/mutants --jobs $(JOBS)

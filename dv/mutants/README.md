@@ -29,6 +29,17 @@ python3 dv/mutants/draw.py --seed rillet --count 2 --control 1 \
 These gave rows 31 to 33 (scope engine), 34 to 36 (atomic ALU) and 37 and 38
 (registers), four of them on control lines.
 
+The system-scope unit was drawn once its own tests passed:
+
+```
+python3 dv/mutants/draw.py --seed rillet --count 2 --control 1 \
+    rtl/sys/rl_sys.sv rtl/sys/rl_sys_gen.sv rtl/sys/rl_sys_host.sv
+```
+
+This gave rows 39 (control) and 40. Row 30 has left the table, because its
+line (the MSHR fill storage's per-sector write mask) is gone: the fill storage
+became one RAM per sector column, each with its own write enable.
+
 ## Results
 
 | Rows | Killed | Equivalent | Waived |
