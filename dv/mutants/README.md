@@ -44,8 +44,9 @@ became one RAM per sector column, each with its own write enable.
 
 | Rows | Killed | Equivalent | Waived |
 | --- | --- | --- | --- |
-| 1 to 30 | 28 | 0 | 2 (19, 20) |
+| 1 to 29 | 27 | 0 | 2 (19, 20) |
 | 31 to 38 | 6 | 2 (33, 35) | 0 |
+| 39 and 40 | 2 | 0 | 0 |
 
 Three of the new rows survived their first test. Row 38 (the interrupt
 register set in reset) is killed by `test_irq_low_in_reset`, which was added
