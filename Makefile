@@ -17,7 +17,7 @@ all: ci
 
 # Checks that do not share a build run side by side, the top-level suite last
 ci:
-	$(MAKE) -j4 lint elab test-model test-units
+	$(MAKE) -j4 lint elab test-model test-units formal
 	$(MAKE) mutants test-top
 
 help:

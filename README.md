@@ -3,8 +3,9 @@
 Rillet-L2 is a scoped-coherence cache hierarchy for a four-compute-unit GPU
 cluster, written in SystemVerilog for ASAP7 at 320 MHz. Each compute unit has a
 32 KiB sectored write-through L1, a four-by-four crossbar connects the L1s to a
-512 KiB four-bank 16-way write-back L2, and two AXI4 ports lead to DRAM. An APB
-register block reports errors and counts traffic.
+512 KiB four-bank 16-way write-back L2, and two AXI4 ports lead to DRAM. A
+programmable host window is cached with generation tags and written through to
+an AXI4 host port. An APB register block reports errors and counts traffic.
 
 ```
  CU0..CU3 request (valid/ready) / response (valid)
@@ -34,8 +35,7 @@ register block reports errors and counts traffic.
   counters, load ordering by crossbar grant, parked store-releases that let
   younger accesses pass, fences that block their warp, and workgroup, device
   and system acquires that clear the L1 and make pending fills stale (a system
-  acquire asks for a generation advance first, which completes at once until
-  the system-scope unit exists).
+  acquire advances the window generation in every bank first).
 - Crossbar: per source and bank virtual output queues with age-aware
   round-robin and whole-request grants, grant reports to the tiles, and
   per-port response queues with credit-based room.
@@ -48,20 +48,26 @@ register block reports errors and counts traffic.
   and, or, xor, exchange and CAS, FP32 and packed FP16x2 add (round to nearest
   even, subnormals kept), one word forwarded from atomic to atomic so one
   address takes one atomic a cycle.
+- Host window and system scope (`rl_sys`): window lines fetched from the host
+  port and written through in order per bank, with each store acknowledged
+  after its write response; a 4-bit generation per line advanced by every
+  system-scope acquire, so old window lines are refetched whole; a scrubber
+  per bank that clears stale lines in idle slots and takes priority while an
+  advance waits; generation values reused only after a sweep that began once
+  no fetch held them; eviction of lines whose window decode changed; a
+  window-enable write held until the window traffic in flight has finished;
+  host read and write errors reported.
 - Registers: ID, host window base, limit and enable, sticky error status with
   the first error's cause and address, interrupt enable, and 64-bit counters
   (cycles, response beats per port, R and W beats per DRAM port, atomics per
   bank), with a C header in `sw/rl_regs.h`.
-
-The host window with system scope (`rl_sys`) is not built: the host port stays idle, the window registers have no effect on
-traffic, and a system-scope access behaves as a device-scope one.
 
 ## Documents
 
 - `doc/interface.rst`: ports, transfers, memory ordering, errors, reset and
   registers.
 - `doc/architecture.rst` and the unit notes `doc/l1.rst`, `doc/scope.rst`, `doc/xbar.rst`,
-  `doc/l2_pipe.rst`, `doc/l2_mshr.rst`, `doc/l2_atom.rst`.
+  `doc/l2_pipe.rst`, `doc/l2_mshr.rst`, `doc/l2_atom.rst`, `doc/sys.rst`.
 - `doc/protocol_models.rst`: the Rumur models and their counterexamples.
 - `doc/design_review.rst`: review findings, fixes and covering tests.
 - `doc/verification.rst`: testbench, reference model and tests.
@@ -79,9 +85,10 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the simulation and
 synthesis builds), `make elab` (Yosys `read_slang`, no latch, loop, undriven or
 multiply driven net), the reference-model self-tests, every unit testbench,
-the planted faults of `dv/mutants` and the top-level cocotb suite on Verilator.
-Verilator 5.052, slang, Yosys with `read_slang` and Python 3.11 are expected on
-the machine. `make model` runs the Rumur models (Debian package `rumur`) and
+the SymbiYosys proofs of `dv/formal` (`make formal`), the planted faults of
+`dv/mutants` and the top-level cocotb suite on Verilator. Verilator 5.052,
+slang, Yosys with `read_slang`, SymbiYosys with Yices and ABC, and Python 3.11
+are expected on the machine. `make model` runs the Rumur models (Debian package `rumur`) and
 `make synth` the OpenROAD flow (`FLOW_HOME`), both outside CI.
 
 ## Measured results
