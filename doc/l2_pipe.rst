@@ -90,6 +90,18 @@ byte-valid slot. An atomic that will take its old value from the atomic right
 ahead of it reserves no read (see Atomics), so it can issue while that write
 is two stages ahead.
 
+Such atomics can issue every cycle, and each one writes its column at P5. A
+fill or load that reads that column would then be refused at P0 for as long
+as the stream lasts. When the fill, or the entry the replay queue has picked,
+is refused for its slots, P0 therefore issues no store or atomic (from the
+queue or the crossbar) until it has gone. Loads, acknowledgments and scrub
+passes still issue. The pass in P2 then reserves no write within two cycles,
+so a waiting fill goes at most two cycles later, and the picked entry goes
+soon after unless a fill takes P0 first. For example, a one-sector load miss
+queued ahead of 1,200 same-word atomics on its column, at one a cycle and
+with a 20-cycle memory, is answered 30 cycles after it was queued. Without
+the hold it waited for the last atomic.
+
 Responses leave from one register, the first beat loaded at P4 and the second
 at P5. A pass issued one cycle after a two-beat load would collide with that
 load's second beat, so P0 holds back any request with a response while the
@@ -380,8 +392,11 @@ cycles would be missed. The queue compares every new cause with the releases
 of the current and previous cycle and makes the entry ready at once if one
 matches.
 
-Among ready chain heads whose tile has credits and whose slots are free, a
-round-robin pointer picks one a cycle.
+Among ready chain heads whose tile has credits, a round-robin pointer picks
+one a cycle. The pick does not look at slots. P0 takes the picked entry once
+its slots are free and meanwhile holds back new stores and atomics (see Slots
+and response beats). If the pick skipped an entry whose column was busy, the
+entry could wait for ever behind a stream of atomics on that column.
 
 An atomic whose predecessor in the chain was released in the previous cycle
 (the pass now in P1), and which names the same word with the same size, is
@@ -518,6 +533,9 @@ test_atomic_hot_mix           4,000 requests on four lines, 70% of them
 test_atomic_throughput        1,500 FP32 adds to one word from four tiles,
                               one a cycle from a cold start, at least 0.9 a
                               cycle after the first 100
+test_fill_behind_atomics      A load miss whose fill and replay read the
+                              column that 1,200 same-word atomics write at
+                              one a cycle, answered within 300 cycles
 test_replay_pressure          600 mixed requests at 60-cycle latency, the
                               replay queue full
 test_random_mix               3,000 loads, stores and atomics (8%) on 40

@@ -88,6 +88,7 @@ module rl_l2_pipe
   l2_desc_t                      rq_pick_desc;
   logic                          rq_pick_err;
   logic                          rq_pick_follow;
+  logic                          rq_pick_slot_ok;
   logic                          rq_take;
   logic                          rq_upd_valid;
   logic                          rq_upd_done;
@@ -107,7 +108,7 @@ module rl_l2_pipe
   // P1
   l2_issue_t                     p1_r;
   logic       [   TAG_ROW_W-1:0] tag_rdata;
-  l2_way_t                       p1_ways        [ L2_WAYS];
+  l2_way_t                       p1_ways         [ L2_WAYS];
   logic       [     L2_WAYS-1:0] p1_tag_match;
   logic       [     N_OLDER-1:0] p1_same_set;
   logic       [     N_OLDER-1:0] p1_same_line;
@@ -115,7 +116,7 @@ module rl_l2_pipe
 
   // P2
   l2_issue_t                     p2_r;
-  l2_way_t                       p2_ways_r      [ L2_WAYS];
+  l2_way_t                       p2_ways_r       [ L2_WAYS];
   logic       [     L2_WAYS-1:0] p2_tag_match_r;
   logic       [      PLRU_W-1:0] p2_lru_r;
   logic                          p2_cam_hit_r;
@@ -142,7 +143,7 @@ module rl_l2_pipe
   logic       [     L2_WAYS-1:0] p4_ways;
 
   // LRU
-  logic       [      PLRU_W-1:0] lru_r          [ L2_SETS];
+  logic       [      PLRU_W-1:0] lru_r           [ L2_SETS];
 
   // MSHRs whose fill is installed but which still hold their way
   logic       [    L2_MSHRS-1:0] installed_r;
@@ -150,7 +151,7 @@ module rl_l2_pipe
 
   // Window kind and generation of every MSHR, from its allocation
   logic       [    L2_MSHRS-1:0] mshr_window_r;
-  logic       [    L2_GEN_W-1:0] mshr_gen_r     [L2_MSHRS];
+  logic       [    L2_GEN_W-1:0] mshr_gen_r      [L2_MSHRS];
 
   // Initialization walk
   always_ff @(posedge i_clk) begin
@@ -208,6 +209,7 @@ module rl_l2_pipe
       .o_pick_desc       (rq_pick_desc),
       .o_pick_err        (rq_pick_err),
       .o_pick_follow     (rq_pick_follow),
+      .o_pick_slot_ok    (rq_pick_slot_ok),
       .i_pick_take       (rq_take),
       .i_p1_valid        (p1_r.valid && p1_r.queued && !p1_r.qerr),
       .i_p1_idx          (p1_r.qidx),
@@ -230,48 +232,49 @@ module rl_l2_pipe
 
   // P0 and P1
   rl_l2_pipe_front u_front (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_init_done    (init_done_r),
-      .i_rsp_credit   (i_rsp_credit),
-      .o_rsp_room     (o_rsp_room),
-      .o_credit_one   (credit_one),
-      .o_credit_two   (credit_two),
-      .i_fill_valid   (i_fill_valid),
-      .i_fill         (i_fill),
-      .i_replay_valid (rq_pick_valid),
-      .i_replay_idx   (rq_pick_idx),
-      .i_replay_desc  (rq_pick_desc),
-      .i_replay_err   (rq_pick_err),
-      .i_replay_follow(rq_pick_follow),
-      .o_replay_take  (rq_take),
-      .i_input_valid  (in_valid),
-      .i_input_desc   (in_desc),
-      .o_input_take   (in_take),
-      .o_busy_cols    (busy_cols),
-      .o_busy_bv      (busy_bv),
-      .o_busy_rsp     (busy_rsp),
-      .o_issue        (issue),
-      .i_p1           (p1_r),
-      .i_p2           (p2_r),
-      .i_p3           (p3_r),
-      .i_p4           (p4_r),
-      .i_p5           (p5_r),
-      .i_tag_row      (tag_rdata),
-      .o_p1_ways      (p1_ways),
-      .o_p1_tag_match (p1_tag_match),
-      .o_p1_same_set  (p1_same_set),
-      .o_p1_same_line (p1_same_line),
-      .i_ack_valid    (i_wt_ack_valid),
-      .i_ack_dst      (i_wt_ack.rsp.dst),
-      .i_sweep_start  (i_sweep_start),
-      .i_scrub_urgent (i_scrub_urgent),
-      .o_sweep_active (o_sweep_active),
-      .o_sweep_done   (o_sweep_done),
-      .i_window_base  (i_window_base),
-      .i_window_limit (i_window_limit),
-      .i_window_enable(i_window_enable),
-      .o_p1_window    (p1_window)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_init_done     (init_done_r),
+      .i_rsp_credit    (i_rsp_credit),
+      .o_rsp_room      (o_rsp_room),
+      .o_credit_one    (credit_one),
+      .o_credit_two    (credit_two),
+      .i_fill_valid    (i_fill_valid),
+      .i_fill          (i_fill),
+      .i_replay_valid  (rq_pick_valid),
+      .i_replay_idx    (rq_pick_idx),
+      .i_replay_desc   (rq_pick_desc),
+      .i_replay_err    (rq_pick_err),
+      .i_replay_follow (rq_pick_follow),
+      .i_replay_slot_ok(rq_pick_slot_ok),
+      .o_replay_take   (rq_take),
+      .i_input_valid   (in_valid),
+      .i_input_desc    (in_desc),
+      .o_input_take    (in_take),
+      .o_busy_cols     (busy_cols),
+      .o_busy_bv       (busy_bv),
+      .o_busy_rsp      (busy_rsp),
+      .o_issue         (issue),
+      .i_p1            (p1_r),
+      .i_p2            (p2_r),
+      .i_p3            (p3_r),
+      .i_p4            (p4_r),
+      .i_p5            (p5_r),
+      .i_tag_row       (tag_rdata),
+      .o_p1_ways       (p1_ways),
+      .o_p1_tag_match  (p1_tag_match),
+      .o_p1_same_set   (p1_same_set),
+      .o_p1_same_line  (p1_same_line),
+      .i_ack_valid     (i_wt_ack_valid),
+      .i_ack_dst       (i_wt_ack.rsp.dst),
+      .i_sweep_start   (i_sweep_start),
+      .i_scrub_urgent  (i_scrub_urgent),
+      .o_sweep_active  (o_sweep_active),
+      .o_sweep_done    (o_sweep_done),
+      .i_window_base   (i_window_base),
+      .i_window_limit  (i_window_limit),
+      .i_window_enable (i_window_enable),
+      .o_p1_window     (p1_window)
   );
 
   // Stage registers of P1 and P2

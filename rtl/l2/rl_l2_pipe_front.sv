@@ -26,6 +26,7 @@ module rl_l2_pipe_front
     input  l2_desc_t                  i_replay_desc,
     input  logic                      i_replay_err,
     input  logic                      i_replay_follow,
+    input  logic                      i_replay_slot_ok,
     output logic                      o_replay_take,
     input  logic                      i_input_valid,
     input  l2_desc_t                  i_input_desc,
@@ -53,7 +54,7 @@ module rl_l2_pipe_front
     /* verilator lint_on UNUSEDSIGNAL */
     // Tag compare at P1
     input  logic      [TAG_ROW_W-1:0] i_tag_row,
-    output l2_way_t                   o_p1_ways      [L2_WAYS],
+    output l2_way_t                   o_p1_ways       [L2_WAYS],
     output logic      [  L2_WAYS-1:0] o_p1_tag_match,
     output logic      [  N_OLDER-1:0] o_p1_same_set,
     output logic      [  N_OLDER-1:0] o_p1_same_line,
@@ -65,7 +66,7 @@ module rl_l2_pipe_front
 );
 
   // Credits toward each tile's response queue
-  logic      [XRSP_CNT_W-1:0] credit_r        [   N_CU];
+  logic      [XRSP_CNT_W-1:0] credit_r         [   N_CU];
   logic      [      N_CU-1:0] credit_one;
   logic      [      N_CU-1:0] credit_two;
 
@@ -73,11 +74,15 @@ module rl_l2_pipe_front
   logic                       fill_busy;
   l2_resv_t                   fill_resv;
   l2_resv_t                   in_resv;
+  l2_resv_t                   replay_resv;
   logic                       in_chain;
   logic      [  N_SECTOR-1:0] busy_cols;
   logic                       busy_bv;
   logic                       busy_rsp;
   logic                       fill_go;
+  logic                       fill_slot_wait;
+  logic                       replay_slot_wait;
+  logic                       hold_writers;
   logic                       replay_go;
   logic                       input_go;
   logic                       ack_busy;
@@ -93,7 +98,7 @@ module rl_l2_pipe_front
   logic      [  L2_SET_W-1:0] scrub_set_r;
 
   // P1
-  l2_way_t                    p1_ways         [L2_WAYS];
+  l2_way_t                    p1_ways          [L2_WAYS];
   logic      [   L2_WAYS-1:0] p1_tag_match;
   logic      [   N_OLDER-1:0] p1_same_set;
   logic      [   N_OLDER-1:0] p1_same_line;
@@ -143,6 +148,10 @@ module rl_l2_pipe_front
     if (in_chain) begin
       in_resv.rd_cols = '0;
     end
+    replay_resv = resv_of(i_replay_desc.hdr.op, i_replay_desc.hdr.sectors, i_replay_err);
+    if (i_replay_follow) begin
+      replay_resv.rd_cols = '0;
+    end
   end
 
   // An atomic right behind one on the same word will take its old value from
@@ -182,17 +191,29 @@ module rl_l2_pipe_front
 
   // Fills, then acknowledgments, then an urgent scrubber, then replays, then
   // crossbar requests. A scrubber that is not urgent takes what is left.
+  //
+  // A fill or the picked replay that is refused for its slots holds back
+  // every new store and atomic until it has gone. The slots then clear within
+  // two cycles. Otherwise same-word atomics, which read nothing and write
+  // their column every cycle, would keep a fill or load of that column out
+  // for as long as they kept coming.
   always_comb begin
     logic in_credit;
+    logic fill_ready;
     in_credit = (in_resv.beats == 2'd2) ? credit_two[i_input_desc.src] : credit_one[i_input_desc.src];
-    fill_go = i_init_done && i_fill_valid && !fill_busy && slot_free(
-        fill_resv.rd_cols, fill_resv.rd_bv, fill_resv.beats, busy_cols, busy_bv, busy_rsp);
+    fill_ready = i_init_done && i_fill_valid && !fill_busy;
+    fill_go = fill_ready && slot_free(fill_resv.rd_cols, fill_resv.rd_bv, fill_resv.beats,
+                                      busy_cols, busy_bv, busy_rsp);
+    fill_slot_wait = fill_ready && !fill_go;
+    replay_slot_wait = i_init_done && i_replay_valid && !i_replay_slot_ok;
+    hold_writers = fill_slot_wait || replay_slot_wait;
     ack_go = i_init_done && !fill_go && i_ack_valid && !ack_busy && credit_one[i_ack_dst]
              && !busy_rsp;
     scrub_urgent_go = i_init_done && !fill_go && !ack_go && scrub_want && i_scrub_urgent;
-    replay_go = i_init_done && !fill_go && !ack_go && !scrub_urgent_go && i_replay_valid;
+    replay_go = i_init_done && !fill_go && !ack_go && !scrub_urgent_go && i_replay_valid
+                && i_replay_slot_ok && !(fill_slot_wait && replay_resv.writer);
     input_go = i_init_done && !fill_go && !ack_go && !scrub_urgent_go && !replay_go
-               && i_input_valid && in_credit && slot_free(
+               && i_input_valid && in_credit && !(hold_writers && in_resv.writer) && slot_free(
         in_resv.rd_cols, in_resv.rd_bv, in_resv.beats, busy_cols, busy_bv, busy_rsp);
     scrub_idle_go = i_init_done && !fill_go && !ack_go && !scrub_urgent_go && !replay_go
                     && !input_go && scrub_want;
@@ -227,10 +248,7 @@ module rl_l2_pipe_front
       issue.qerr   = i_replay_err;
       issue.desc   = i_replay_desc;
       issue.follow = i_replay_follow;
-      issue.resv   = resv_of(i_replay_desc.hdr.op, i_replay_desc.hdr.sectors, i_replay_err);
-      if (i_replay_follow) begin
-        issue.resv.rd_cols = '0;
-      end
+      issue.resv   = replay_resv;
     end else begin
       issue.desc = i_input_desc;
       issue.resv = in_resv;
@@ -326,6 +344,24 @@ module rl_l2_pipe_front
   a_ack_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_go |-> credit_r[i_ack_dst] != '0)
   else $error("rl_l2_pipe_front: acknowledgment issued without a response credit");
+
+  // Two cycles of held writers clear the slots a fill waits for
+  a_fill_slot_wait_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_slot_wait ##1 fill_slot_wait |=> !fill_slot_wait)
+  else $error("rl_l2_pipe_front: fill refused for its slots three cycles in a row");
+
+  a_no_writer_while_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hold_writers && issue.valid && !issue.fill |-> !issue.resv.writer)
+  else
+    $error("rl_l2_pipe_front: store or atomic issued while a fill or replay waits for its slots");
+
+  a_replay_slots_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_go |-> slot_free(
+      replay_resv.rd_cols, replay_resv.rd_bv, replay_resv.beats, busy_cols, busy_bv, busy_rsp
+  ))
+  else $error("rl_l2_pipe_front: replay issued into a slot held by a pass ahead");
 
   a_no_issue_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !issue.valid)

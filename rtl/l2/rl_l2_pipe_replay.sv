@@ -26,6 +26,7 @@ module rl_l2_pipe_replay
     output l2_desc_t                  o_pick_desc,
     output logic                      o_pick_err,
     output logic                      o_pick_follow,
+    output logic                      o_pick_slot_ok,
     input  logic                      i_pick_take,
     // Pass in P1, for atomics that follow it
     input  logic                      i_p1_valid,
@@ -85,6 +86,7 @@ module rl_l2_pipe_replay
   info_t                  info_r               [DEPTH];
 
   logic   [    DEPTH-1:0] eligible;
+  logic   [    DEPTH-1:0] slot_ok;
   logic   [    DEPTH-1:0] follow;
   logic   [    DEPTH-1:0] chain_hit;
   logic   [    DEPTH-1:0] cam_match;
@@ -170,6 +172,11 @@ module rl_l2_pipe_replay
   // and names the same word goes right behind it and reads nothing, because
   // it takes the result register at P4. If the predecessor does not complete,
   // P2 sends the follower back and it waits as before.
+  //
+  // The pick does not look at the slots held by the passes ahead. P0 waits
+  // for the slots of the entry picked and holds back new writers meanwhile.
+  // Skipping an entry whose column is busy would let a stream of same-word
+  // atomics, which write that column every cycle, keep it out for ever.
   always_comb begin
     for (int unsigned idx = 0; idx < DEPTH; idx++) begin
       // Write slots are not checked here, only what the entry reads
@@ -188,9 +195,9 @@ module rl_l2_pipe_replay
                                            : i_credit_one[info_r[idx].src];
       eligible[idx] = entry_r[idx].valid && !entry_r[idx].issued
                       && (entry_r[idx].wait_kind == WAIT_NONE)
-                      && (!entry_r[idx].pred_valid || follow[idx])
-                      && credit_ok && ((resv.rd_cols & i_busy_cols) == '0)
-                      && !(resv.rd_bv && i_busy_bv) && !i_busy_rsp;
+                      && (!entry_r[idx].pred_valid || follow[idx]) && credit_ok;
+      slot_ok[idx] = ((resv.rd_cols & i_busy_cols) == '0) && !(resv.rd_bv && i_busy_bv)
+                     && !i_busy_rsp;
     end
   end
 
@@ -221,6 +228,7 @@ module rl_l2_pipe_replay
 
   assign o_pick_err    = entry_r[o_pick_idx].err;
   assign o_pick_follow = follow[o_pick_idx];
+  assign o_pick_slot_ok = slot_ok[o_pick_idx];
 
   // Entry state
   always_comb begin

@@ -982,6 +982,39 @@ async def test_atomic_throughput(dut):
 
 
 @cocotb.test()
+async def test_fill_behind_atomics(dut):
+    """A miss whose fill and replay read the column that a stream of same-word atomics writes
+    every cycle is answered while the stream is still running."""
+    bench = Bench(dut, latency=20)
+    await bench.start()
+    bench.credit_delay = (1, 1)
+    hot = line(12, 5)
+    cold = line(30, 7)
+    bench.load(hot, 0xF)
+    await bench.drain()
+    count = 1200
+    bench.load(cold, 0x2, src=0)
+    for index in range(count):
+        bench.atomic(hot, 1, 5, AOP_ADD, 0, random.getrandbits(32), src=index % N_CU)
+    port = bench.ports[0]
+    start = bench.cycle
+    answered = None
+    seen = False
+    while answered is None:
+        await RisingEdge(dut.clk)
+        waiting = any(expect["req"]["laddr"] == cold for expect in port.outstanding.values())
+        seen = seen or waiting
+        if seen and not waiting:
+            answered = bench.cycle - start
+        assert bench.cycle - start < 20000, "load behind the atomic stream never answered"
+    atomics_done = len(bench.atomic_cycles[0])
+    dut._log.info("load answered after %d cycles, %d of %d atomics done by then", answered, atomics_done, count)
+    await bench.drain()
+    assert answered <= 300, f"load answered after {answered} cycles behind {count} atomics"
+    assert atomics_done < count // 2, "atomic stream ended before the load was answered"
+
+
+@cocotb.test()
 async def test_replay_pressure(dut):
     bench = Bench(dut, latency=60)
     await bench.start()
