@@ -792,15 +792,19 @@ class Window:
         dut.window_hold.value = self.hold
         dut.window_busy.value = join(self.busy, 1)
         self.driven.append((self.base, self.limit, self.enable, self.hold))
-        self.driven = self.driven[-2:]
+        self.driven = self.driven[-4:]
 
     def sample(self, cycle):
         h = self.h
         dut = h.dut
         outputs = (val(dut.bank_window_base), val(dut.bank_window_limit),
                    val(dut.bank_window_enable), val(dut.bank_window_hold))
-        if len(self.driven) == 2 and not h.just_reset and outputs != self.driven[0]:
-            h.fail.add(cycle, f"window registers toward the banks {outputs} are not the inputs a cycle later")
+        # The hold toward the banks stays up two cycles after the register's
+        if len(self.driven) == 4 and not h.just_reset:
+            base, limit, enable, _ = self.driven[-2]
+            hold = int(any(entry[3] for entry in self.driven[:-1]))
+            if outputs != (base, limit, enable, hold):
+                h.fail.add(cycle, f"window registers toward the banks {outputs} are not the inputs a cycle later")
         for bank in range(N_BANK):
             self.bank_hold_seen[bank] = outputs[3]
         idle = val(dut.window_idle)
