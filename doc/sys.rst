@@ -137,8 +137,12 @@ Window registers, hold and idle
 -------------------------------
 
 The window base, limit, enable and hold bits from ``rl_csr`` are registered
-once and sent to all four banks. Because enable and hold pass the same
-register, a bank sees the new enable in the same cycle that the hold drops.
+once and sent to all four banks. The hold toward the banks then stays up for
+two more cycles after its register falls. A bank decodes the window at P1 and
+decides at P2, so without that tail a pass decoded under the old enable in the
+cycle before the change would be decided just after the hold fell, and a
+window store could start a write-through after the window was switched off.
+``test_window_disable_under_traffic`` found that case.
 
 ``rl_csr`` holds a ``WIN_CTRL`` write with ``o_window_hold`` until we report
 ``o_window_idle``. We report idle only when the hold has been high for
