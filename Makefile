@@ -54,6 +54,13 @@ test-units: $(addprefix unit-,$(UNITS))
 unit-%:
 	$(PYTHON) dv/unit/$*/run.py --build $(BUILD)/unit/$*
 
+# Line and branch coverage of the RTL from the unit and top-level suites, outside CI
+COVERAGE_JOBS ?= $(JOBS)
+
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) --units $(UNITS)
+
 # Protocol models, outside CI: each unfixed rule must give its counterexample
 MODEL_DIR    ?= $(BUILD)/model
 RUMUR        ?= rumur

@@ -31,6 +31,8 @@ BUILD_ARGS = [
     "--output-split-cfuncs", "3000",
 ]
 PLUSARGS = ["+verilator+rand+reset+2"]
+# With --coverage each test leaves coverage.dat in its test folder
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 # The requirements' targets: the test that measures each and the label of its figure
 TARGETS = {
@@ -92,7 +94,7 @@ def known_failures():
     return listed
 
 
-def build(build_dir, jobs):
+def build(build_dir, jobs, coverage=False):
     # The runner caps the C++ compile at four jobs unless told otherwise
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs
     runner = get_runner("verilator")
@@ -104,7 +106,7 @@ def build(build_dir, jobs):
         runner.build(
             sources=[str(path) for path in sources()],
             hdl_toplevel=TOPLEVEL,
-            build_args=BUILD_ARGS + extra,
+            build_args=BUILD_ARGS + extra + (COVERAGE_ARGS if coverage else []),
             build_dir=build_dir / "verilator",
             timescale=("1ns", "1ps"),
             log_file=log,
@@ -124,7 +126,7 @@ def run_one(build_dir, module, name):
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
     figures = test_dir / "figures.json"
-    for stale in (results, figures):
+    for stale in (results, figures, test_dir / "coverage.dat"):
         stale.unlink(missing_ok=True)
     start = time.time()
     command = [sys.executable, str(Path(__file__).resolve()), "--build", str(build_dir), "--worker", name,
@@ -225,6 +227,7 @@ def main():
     parser.add_argument("tests", nargs="*", help="test names (default: all)")
     parser.add_argument("--build", default=str(ROOT / "build" / "sim"), help="build folder")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="tests run in parallel")
+    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
     parser.add_argument("--worker", help=argparse.SUPPRESS)
     parser.add_argument("--module", help=argparse.SUPPRESS)
     args = parser.parse_args()
@@ -250,7 +253,7 @@ def main():
     stale = sorted(name for name in listed if name not in modules)
     if stale:
         print(f"{KNOWN_FAILURES.name} lists tests that do not exist: {' '.join(stale)}")
-    if not build(build_dir, max(1, args.jobs)):
+    if not build(build_dir, max(1, args.jobs), args.coverage):
         print("0 passed, 0 failed")
         return 1
 

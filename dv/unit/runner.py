@@ -44,6 +44,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 UNIT_DIR = ROOT / "dv" / "unit"
 BASE_BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+# With --coverage the simulator leaves coverage.dat in the build folder
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 @dataclass
@@ -92,6 +94,7 @@ def main(unit, argv=None):
     parser.add_argument("--build", default=f"build/unit/{unit.name}", help="build folder")
     parser.add_argument("--test", default=None, help="run only this test (or a comma-separated list)")
     parser.add_argument("--seed", default=unit.seed, type=int, help="Python random seed")
+    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
     args = parser.parse_args(argv)
 
     from cocotb_tools.runner import get_runner
@@ -99,6 +102,7 @@ def main(unit, argv=None):
     build = Path(args.build).resolve()
     results = build / "results.xml"
     results.unlink(missing_ok=True)
+    (build / "coverage.dat").unlink(missing_ok=True)
 
     # The simulator takes its Python path from ours
     here = str(UNIT_DIR / unit.name)
@@ -116,7 +120,7 @@ def main(unit, argv=None):
         sources=source_paths(unit),
         hdl_toplevel=unit.top,
         build_dir=build,
-        build_args=BASE_BUILD_ARGS + unit.build_args,
+        build_args=BASE_BUILD_ARGS + unit.build_args + (COVERAGE_ARGS if args.coverage else []),
         parameters=unit.parameters,
         timescale=unit.timescale,
         always=True,
