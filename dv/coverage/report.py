@@ -254,7 +254,8 @@ def main():
     for row in exclusions:
         place = f"{row.first}" if row.first == row.last else f"{row.first}-{row.last}"
         place += f":{row.kind}" if row.kind else ""
-        print(f"  {row.path} {place}: {row.lines} lines, {row.branches} branches. {row.reason}")
+        source = (ROOT / row.path).read_text().splitlines()[row.first - 1].strip()
+        print(f"  {row.path} {place} ({source[:60]}): {row.lines} lines, {row.branches} branches. {row.reason}")
         if row.lines + row.branches == 0:
             problems.append(f"exclusion row {row.row} ({row.path} {place}) matches no point")
 
