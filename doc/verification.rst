@@ -741,3 +741,87 @@ Of these, 34 are killed, two are waived (19 and 20) and two are proved
 equivalent to the design (33 and 35, by ``dv/mutants/prove.py`` with eqy or
 the Yosys equivalence passes). The table allows at most two waivers. The
 reasons and the proofs are in the folder's README.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and the top-level testbench
+again with Verilator's line and user coverage (``--coverage-line
+--coverage-user``, the ``--coverage`` option of both runners), runs every unit
+test and every top-level test, and merges the ``coverage.dat`` file of each
+simulation with ``verilator_coverage``. The merged data, its lcov form and the
+annotated sources are left in ``build/coverage``. ``dv/coverage/report.py``
+then counts the files under ``rtl`` only and prints a table per file, the
+exclusions and the lines and branches that no test reached. It runs outside
+CI and takes about 20 minutes with three jobs (``COVERAGE_JOBS``).
+
+A line counts as covered when any Verilator point on it was hit: a statement
+block, an arm of an ``if``, a ``?:`` or a ``case``. The branches are the
+``if`` and ``else`` arms (an ``if`` without ``else`` has an empty one), both
+arms of every ``?:`` and every ``case`` arm. Counts are added over every
+instance, parameter set and testbench, so a branch taken in one bank or in one
+unit testbench is covered. Continuous assignments and concurrent assertions
+carry no points, and toggles and expression terms are not measured. Each
+``cover property`` of the RTL is a cover point and must be hit. The RTL has
+none at present, and the report says so.
+
+The target fails when lines or branches are under 90%, when a top-level test
+or a unit left no data, when a file with procedural code has no points, when a
+line of the data, the lcov file or the exclusion list cannot be read, when an
+exclusion matches nothing or when a suite fails. The figures are printed in
+every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Lines
+     - Branches
+   * - Before the system-scope unit
+     - 2,619 of 2,623 (99.8%)
+     - 808 of 811 (99.6%)
+
+The lines that remain are in ``rl_l2_pipe_replay`` (lines 143 to 149). They
+wake a replay entry whose MSHR installs in the cycle of the entry's update or
+the cycle before, which no test has produced, including
+``test_fill_store_meets_fetch``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.tsv`` lists code that no test can reach, one row each
+with the file, a line range (``N`` or ``N-M``) or one branch (``N:kind``, such
+as ``214:if``) and the reason. Rows name lines, so a row must move with its
+code, and the report shows the first excluded line of each row to make a stale
+row easy to spot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reason
+   * - Default arm of the register write decode (``rl_csr``)
+     - A write reaches the decode only when it was not refused, and every
+       writable register has its own arm
+   * - The two refusals of ``rl_l1_check``
+     - A tile refuses fences and ordered accesses only when it is built without
+       its scope engine, and every tile is built with it
+   * - Default arm of the system-acquire state machine (``rl_scope``)
+     - The state register is reset and only loaded with its three states
+   * - ``is_dram_port_of`` in ``rl_pkg``
+     - No RTL calls it
+   * - The ``if`` arm of the pseudo-LRU pick (``rl_l1_core``)
+     - Verilator 5.052 places the counter of an ``if`` arm that ends in
+       ``return`` after the return, so it reads zero. The arm is taken, because
+       the ``?:`` inside it counts on every pass
+
+Directed tests
+~~~~~~~~~~~~~~
+
+``test_coverage_fill.py`` holds top-level tests written for cases the other
+suites rarely produce. ``test_fill_malformed_second_beat`` alternates loads
+with two-beat stores whose second beat writes a byte outside the sector mask,
+so the store is found malformed only at its second beat, at 96 different
+offsets in each port's request stream. ``test_fill_store_meets_fetch`` sends
+stores of two CUs to a line 0 to 119 cycles after a device load that misses on
+it, at 40-cycle latency, and reads every line back.
