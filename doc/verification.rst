@@ -762,8 +762,8 @@ arms of every ``?:`` and every ``case`` arm. Counts are added over every
 instance, parameter set and testbench, so a branch taken in one bank or in one
 unit testbench is covered. Continuous assignments and concurrent assertions
 carry no points, and toggles and expression terms are not measured. Each
-``cover property`` of the RTL is a cover point and must be hit. The RTL has
-none at present, and the report says so.
+``cover property`` of the RTL or of a testbench is a cover point and must be
+hit. There are none at present, and the report says so.
 
 The target fails when lines or branches are under 90%, when a top-level test
 or a unit left no data, when a file with procedural code has no points, when a

@@ -63,7 +63,7 @@ def is_rtl(name):
 
 
 def read_data(path):
-    """RTL files of a merged Verilator coverage data file. A point's key names its
+    """Files of a merged Verilator coverage data file. A point's key names its
     file, line, column, type, module variant, kind, line span and instances."""
     files = defaultdict(FileCoverage)
     text = path.read_text().splitlines()
@@ -88,13 +88,16 @@ def read_data(path):
         except (KeyError, ValueError) as error:
             raise ReportError(f"{path.name} line {number}: point without a usable {error}") from None
         count = int(found.group(2))
+        if name is None:
+            continue
+        # Cover points count in testbenches too, lines and branches only in the RTL
+        if kind == "user":
+            place = (first, comment)
+            files[name].covers[place] = files[name].covers.get(place, 0) + count
+            continue
         if not is_rtl(name):
             continue
         coverage = files[name]
-        if kind == "user":
-            place = (first, comment)
-            coverage.covers[place] = coverage.covers.get(place, 0) + count
-            continue
         if kind not in ("line", "branch"):
             raise ReportError(f"{path.name} line {number}: unknown point type {kind!r}")
         for covered in span:
@@ -214,7 +217,7 @@ def main():
         problems.append("no coverage data for " + " ".join(missing))
 
     # The info file is written from the same data, so its lines must agree
-    for name in sorted(set(files) | set(info_lines)):
+    for name in sorted(name for name in set(files) | set(info_lines) if is_rtl(name)):
         coverage = files.get(name, FileCoverage())
         expected = set(coverage.lines) | {line for line, _ in coverage.covers}
         if info_lines.get(name, set()) != expected:
@@ -271,7 +274,7 @@ def main():
         if unhit:
             problems.append(f"{len(unhit)} cover points never hit")
     else:
-        print("Cover points: the RTL has none")
+        print("Cover points: the RTL and the testbenches have none")
 
     if args.uncovered:
         print()
