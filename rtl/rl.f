@@ -1,5 +1,6 @@
 rtl/rl_pkg.sv
 rtl/common/rl_fifo.sv
+rtl/common/rl_axi_check.sv
 rtl/common/rl_arb_rr_age.sv
 rtl/common/rl_ram_sp.sv
 rtl/common/rl_ram_1r1w.sv
@@ -27,8 +28,12 @@ rtl/l2/rl_l2_pipe_data.sv
 rtl/l2/rl_l2_pipe_front.sv
 rtl/l2/rl_l2_pipe_decide.sv
 rtl/l2/rl_l2_pipe.sv
+rtl/l2/rl_l2_wt.sv
 rtl/l2/rl_l2_bank.sv
 rtl/l2/rl_mem_mux.sv
 rtl/csr/rl_csr_counter.sv
 rtl/csr/rl_csr.sv
+rtl/sys/rl_sys_gen.sv
+rtl/sys/rl_sys_host.sv
+rtl/sys/rl_sys.sv
 rtl/rl_top.sv
