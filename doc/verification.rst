@@ -1056,7 +1056,7 @@ simulation with ``verilator_coverage``. The merged data, its lcov form and the
 annotated sources are left in ``build/coverage``. ``dv/coverage/report.py``
 then counts the files under ``rtl`` only and prints a table per file, the
 exclusions and the lines and branches that no test reached. It runs outside
-CI and takes about 20 minutes with three jobs (``COVERAGE_JOBS``).
+CI and takes 20 to 40 minutes with three jobs (``COVERAGE_JOBS``).
 
 A line counts as covered when any Verilator point on it was hit: a statement
 block, an arm of an ``if``, a ``?:`` or a ``case``. The branches are the
@@ -1080,11 +1080,18 @@ every case.
    * - Build
      - Lines
      - Branches
-   * - Before the system-scope unit
+   * - Before the system-scope unit, every test passing
      - 2,619 of 2,623 (99.8%)
      - 808 of 811 (99.6%)
+   * - With the system-scope unit
+     - 3,107 of 3,111 (99.9%)
+     - 955 of 957 (99.8%)
 
-The lines that remain are in ``rl_l2_pipe_replay`` (lines 143 to 149). They
+The second row was measured while three top-level tests and two ``sys`` unit
+tests failed. ``test_dr07_scrub_priority`` timed out and left no data, and the
+data of the other failing tests ends where they stopped.
+
+The lines that remain are in ``rl_l2_pipe_replay`` (lines 145 to 151). They
 wake a replay entry whose MSHR installs in the cycle of the entry's update or
 the cycle before, which no test has produced, including
 ``test_fill_store_meets_fetch``.
