@@ -121,7 +121,7 @@ SYN_CORES  ?= 2
 SYN_FLOW    = $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/config.mk RL_ROOT=$(CURDIR) \
               DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(SYN_CORES)
-SYN_EXPECT  = $(if $(filter rl_top,$(SYN_DESIGN)),--expect 'g_tile*u_l1' u_xbar 'g_bank*u_bank' 'g_dram*u_mux')
+SYN_EXPECT  = $(if $(filter rl_top,$(SYN_DESIGN)),--expect 'g_tile*u_l1' u_xbar 'g_bank*u_bank' 'g_dram*u_mux' u_csr)
 
 .PHONY: synth mutants
 synth:
@@ -135,3 +135,11 @@ MUTANT_UNITS ?= common xbar l1 l2 l2_mshr atom csr
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --build $(BUILD)/mutants --jobs $(JOBS)
+
+# SymbiYosys proofs of dv/formal, outside CI: a failed, errored, undecided or
+# timed-out proof fails the target
+FORMAL_JOBS ?= 4
+
+.PHONY: formal
+formal:
+	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
