@@ -1275,12 +1275,13 @@ every case.
      - 2,619 of 2,623 (99.8%)
      - 808 of 811 (99.6%)
    * - With the system-scope unit
-     - 3,107 of 3,111 (99.9%)
-     - 955 of 957 (99.8%)
+     - 3,119 of 3,123 (99.9%)
+     - 959 of 961 (99.8%)
 
-The second row was measured while three top-level tests and two ``sys`` unit
-tests failed. ``test_dr07_scrub_priority`` timed out and left no data, and the
-data of the other failing tests ends where they stopped.
+The second row was measured while two top-level tests
+(``test_random_seed2`` and ``test_dr07_scrub_priority``) and two ``sys`` unit
+tests failed, so ``make coverage`` exits with an error there. The data of a
+failing test ends where it stopped.
 
 The lines that remain are in ``rl_l2_pipe_replay`` (lines 145 to 151). They
 wake a replay entry whose MSHR installs in the cycle of the entry's update or
