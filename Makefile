@@ -15,10 +15,12 @@ TOP        := rl_top
 
 all: ci
 
-# Checks that do not share a build run side by side, the top-level suite last
+# Checks that do not share a build run side by side. The coverage target runs
+# every unit suite and the top-level suite on coverage builds, so it is the
+# test step of CI as well.
 ci:
-	$(MAKE) -j4 lint elab test-model test-units formal
-	$(MAKE) mutants test-top
+	$(MAKE) -j4 lint elab test-model formal
+	$(MAKE) mutants coverage
 
 help:
 	@echo "make lint | elab | test | ci | model"

@@ -84,10 +84,13 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on the simulation and
 synthesis builds), `make elab` (Yosys `read_slang`, no latch, loop, undriven or
-multiply driven net), the reference-model self-tests, every unit testbench,
-the SymbiYosys proofs of `dv/formal` (`make formal`), the planted faults of
-`dv/mutants` and the top-level cocotb suite on Verilator. Verilator 5.052,
-slang, Yosys with `read_slang`, SymbiYosys with Yices and ABC, and Python 3.11
+multiply driven net), the reference-model self-tests, the SymbiYosys proofs
+of `dv/formal` (`make formal`), the planted faults of `dv/mutants`, and
+`make coverage`, which runs every unit testbench and the top-level cocotb suite
+on Verilator coverage builds and fails below 90% of the RTL's lines or
+branches or on any failing test (`make test` runs the same suites without
+coverage). Verilator 5.052,
+slang, Yosys with `read_slang`, SymbiYosys with Yices and ABC, `verilator_coverage` and Python 3.11
 are expected on the machine. `make model` runs the Rumur models (Debian package `rumur`) and
 `make synth` the OpenROAD flow (`FLOW_HOME`), both outside CI.
 
