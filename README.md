@@ -103,8 +103,10 @@ are expected on the machine. `make model` runs the Rumur models (Debian package 
 | Fence latency, last older store acknowledgment to release-fence response, ports 86% busy | at most 4 cycles | 3 cycles (worst of 3,827) | `make test` (`test_target_fence_latency`) |
 | Hot-address FP32 atomic adds from four ports to one address | at least 0.9 atomics/cycle | 1.000 | `make test` (`test_target_hot_atomics`) |
 | Atomic ALU alone, worst setup slack at the slow corner (loop) | 3.125 ns clock | +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
-| Whole top synthesized: cells, macros, worst setup slack | 3.125 ns clock | 1,858,706, 268, -29,731 ps (2,176 failing endpoints, all in the L2 MSHR files) | `make synth` |
-| Whole top synthesized, worst setup slack at endpoints outside the L2 MSHR files | 3.125 ns clock | +628 ps (tile scope engine) | `make synth` |
+| Whole top synthesized before the system-scope unit: cells, macros, worst setup slack | 3.125 ns clock | 1,858,706, 268, -29,731 ps (2,176 failing endpoints, all in the L2 MSHR files) | `make synth` |
+| Same run, worst setup slack at endpoints outside the L2 MSHR files | 3.125 ns clock | +628 ps (tile scope engine) | `make synth` |
+| `rl_l2_bank` with the host window and the MSHR fixes, synthesized alone | 3.125 ns clock | 217,479, 39, +551 ps (no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
+| RTL line and branch coverage from the unit and top-level suites | at least 90% each | see `make coverage` output (99.9% lines, 99.8% branches on the last measured merge) | `make coverage` |
 | `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 145,560, 28, +611 ps | `make synth SYN_DESIGN=rl_l1` |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
 | `rl_mem_mux` synthesized alone | 3.125 ns clock | 3,260, 0, +1,032 ps | `make synth SYN_DESIGN=rl_mem_mux` |
@@ -113,18 +115,33 @@ Synthesis figures are before placement, with no wire delay.
 
 ## Known issues
 
-- The system-scope unit (`rl_sys`) is not built (see Features).
-- In the whole top, every failing path runs from a DRAM port multiplexer's
-  read-data register into an L2 MSHR file, through less than 1 ns of logic and
-  then one net that is not buffered before placement. 2,048 endpoints are fill
-  RAM write-mask pins behind a fanout of 257 (worst -29.7 ns), which one RAM
-  per sector with its own write enable would remove. 128 are entry state
-  flops of bank 0 behind a fanout of 261 (worst -1.5 ns).
+- The whole top was last synthesized before the system-scope unit and before
+  the MSHR fill storage was split per sector column. In that run every
+  failing path ran from a DRAM port multiplexer's read-data register into an
+  L2 MSHR file through one net that is not buffered before placement (fill
+  RAM write masks behind a fanout of 257, worst -29.7 ns, and entry state
+  flops behind a fanout of 261, worst -1.5 ns). Both are fixed in the RTL and
+  the bank alone now has no failing endpoint, but the whole top has not been
+  synthesized again (the run takes about 75 minutes).
 - A tile is still about 146,000 cells before placement, about 2.4 times what
   one layout can route on a 24 GiB machine (see Synthesis and timing, Where
-  the tile's cells go).
+  the tile's cells go). `make pnr` has not been run.
 - The crossbar alone is about 520,000 cells before placement, almost all in
   its 32 flop queues of full 64 B beats.
-- `rtl/l2/rl_l2_pipe.sv` holds about 715 lines of logic, over the 600-line
-  split of the house style.
+- A bank presents one write-through acknowledgment pass at a time, so window
+  stores of one bank complete at about one every five cycles with a ready
+  host.
+- System-scope IRIW with a host observer forbids the non-sequential outcome
+  only when both locations are in one bank, because write-throughs of
+  different banks are not ordered with each other.
+- The counters' `FREEZE` is not specified for `RELEASE_WAIT_MAX`, and whether
+  the first cycle out of reset counts in `CYCLES` is not specified; the
+  register tests do not check either.
 - Planted faults 19 and 20 are waived (reasons in `dv/mutants/waivers.tsv`).
+  Faults 33 and 35 are proved equivalent (`dv/mutants/equivalent.tsv`,
+  `dv/mutants/prove.py`); 35 with eqy, 33 with the Yosys `equiv_make` and
+  `equiv_simple` passes, because eqy did not finish on the scope engine's
+  20,943 partitions.
+- The formal proofs of FIFO order, crossbar order and write-through order use
+  a scoreboard in their harnesses, so those three properties are not
+  concurrent assertions in the RTL.
