@@ -249,28 +249,38 @@ module rl_mem_mux
   assign o_b_valid = b_valid_r ? (N_SOURCE'(1) << b_dst) : '0;
   assign o_b       = b_b_r;
 
+  // DRAM port channels
+  rl_axi_check #(
+      .WIDTH($bits(axi_ax_t))
+  ) u_m_ar_check (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (o_m_ar_valid),
+      .i_ready  (i_m_ar_ready),
+      .i_payload(o_m_ar)
+  );
+
+  rl_axi_check #(
+      .WIDTH($bits(axi_ax_t))
+  ) u_m_aw_check (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (o_m_aw_valid),
+      .i_ready  (i_m_aw_ready),
+      .i_payload(o_m_aw)
+  );
+
+  rl_axi_check #(
+      .WIDTH($bits(axi_w_t))
+  ) u_m_w_check (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (o_m_w_valid),
+      .i_ready  (i_m_w_ready),
+      .i_payload(o_m_w)
+  );
+
 `ifndef SYNTHESIS
-  a_m_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_ar_valid && !i_m_ar_ready |=> o_m_ar_valid && $stable(
-      o_m_ar
-  ))
-  else $error("rl_mem_mux: AR changed before it was accepted");
-
-  a_m_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_aw_valid && !i_m_aw_ready |=> o_m_aw_valid && $stable(
-      o_m_aw
-  ))
-  else $error("rl_mem_mux: AW changed before it was accepted");
-
-  a_m_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_w_valid && !i_m_w_ready |=> o_m_w_valid && $stable(
-      o_m_w
-  ))
-  else $error("rl_mem_mux: W changed before it was accepted");
-
   a_r_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_r_valid & ~i_r_ready) != '0 |=> $stable(

@@ -252,6 +252,37 @@ module rl_sys_host
   assign o_bank_b_valid = b_valid_r ? (N_BANK'(1) << b_dst) : '0;
   assign o_bank_b       = b_r;
 
+  // Host port channels
+  rl_axi_check #(
+      .WIDTH($bits(axi_ax_t))
+  ) u_host_ar_check (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (o_host_ar_valid),
+      .i_ready  (i_host_ar_ready),
+      .i_payload(o_host_ar)
+  );
+
+  rl_axi_check #(
+      .WIDTH($bits(axi_ax_t))
+  ) u_host_aw_check (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (o_host_aw_valid),
+      .i_ready  (i_host_aw_ready),
+      .i_payload(o_host_aw)
+  );
+
+  rl_axi_check #(
+      .WIDTH($bits(axi_w_t))
+  ) u_host_w_check (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (o_host_w_valid),
+      .i_ready  (i_host_w_ready),
+      .i_payload(o_host_w)
+  );
+
 `ifndef SYNTHESIS
   // Bank channels of the last cycle, for the stability checks
   logic    [N_BANK-1:0] bank_ar_wait_r;
@@ -308,27 +339,6 @@ module rl_sys_host
       burst_bank_r <= w_idx;
     end
   end
-
-  a_host_ar_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_host_ar_valid && !i_host_ar_ready |=> o_host_ar_valid && $stable(
-      o_host_ar
-  ))
-  else $error("rl_sys_host: host AR changed before it was accepted");
-
-  a_host_aw_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_host_aw_valid && !i_host_aw_ready |=> o_host_aw_valid && $stable(
-      o_host_aw
-  ))
-  else $error("rl_sys_host: host AW changed before it was accepted");
-
-  a_host_w_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_host_w_valid && !i_host_w_ready |=> o_host_w_valid && $stable(
-      o_host_w
-  ))
-  else $error("rl_sys_host: host W changed before it was accepted");
 
   a_bank_r_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
