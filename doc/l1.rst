@@ -117,11 +117,12 @@ way of the set that no MSHR holds, and finally the pseudo-LRU way among those
 no MSHR holds. Only the last two write the tag and clear the way's valid bits.
 
 A load that finds no free MSHR, a full merge list or no usable way leaves P1
-for a one-entry park register, and the queue stops behind it. It retries from
-P0 after any waiting replay. Parking is needed to avoid a deadlock: replays
-use P1 too, and they are what frees MSHRs and merge slots. P1 holds in place
-only for a one-cycle column conflict with a fill write or for a full crossbar
-request queue, which drains on its own.
+for a one-entry park register, and the queue stops behind it. So does a load
+that would allocate a blocked MSHR while another MSHR of the tile is blocked
+(see Fills). It retries from P0 after any waiting replay. Parking is needed
+to avoid a deadlock: replays use P1 too, and they are what frees MSHRs and
+merge slots. P1 holds in place only for a one-cycle column conflict with a
+fill write or for a full crossbar request queue, which drains on its own.
 
 MSHRs and replays
 -----------------
@@ -151,13 +152,24 @@ still waits for, because a failed fetch can come back as one error beat.
 Several MSHRs can be pending on one line (see below). They form a chain on
 one way, and each younger entry is blocked until the one ahead of it retires.
 A fill for a blocked MSHR goes into the one-line holding buffer and is written
-when the MSHR becomes unblocked. ``o_xrsp_ready`` drops only while the
-response register cannot move, which happens when a fill for a second blocked
-MSHR meets a busy holding buffer, when a non-fill beat loses the CU port, or
-while the last beat of a system-scope acquire waits for its generation
-advance.
-The holding buffer drains as soon as the older MSHR has replayed, which
-needs only the CU port, so fills never wait on the request path.
+when the MSHR becomes unblocked. At most one MSHR of the tile is blocked at a
+time. A load that would allocate a second one parks until the first has been
+unblocked.
+
+This limit keeps the response register from waiting on the request path. The
+holding buffer drains only after the older MSHR has replayed, and replays
+share P1 with requests that wait for a full crossbar request queue. That
+queue drains only while the L2 banks can deliver their responses, including
+those to this tile. A second blocked MSHR's fill would stall the response
+register behind the busy holding buffer and close that loop. Responses also
+return in any order, so the fill that unblocks a chain can arrive behind the
+fills of its younger entries. With one blocked MSHR, a fill for a blocked MSHR
+meets a busy holding buffer only when the buffer holds an entry that has just
+been unblocked, and the buffer drains in that cycle.
+
+``o_xrsp_ready`` drops only while the response register cannot move, which
+happens for that one cycle, when a non-fill beat loses the CU port, or while
+the last beat of a system-scope acquire waits for its generation advance.
 
 Response port
 -------------
@@ -240,8 +252,9 @@ against a behavioural crossbar and L2 with random latency. The crossbar model
 has a four-beat queue per bank, each bank takes a beat with a random
 probability, and a grant pulse follows every taken last beat. The model
 applies stores and atomics in CU acceptance order, so every load must return
-the bytes the memory held when the tile accepted it. The scope engine's tests
-(``test_scope.py``) run in the same build. Run it with ``python3 dv/unit/l1/test_l1.py`` (``SIM_BUILD``
+the bytes the memory held when the tile accepted it. A test can have the next
+fill of a line returned late, behind younger responses of its bank. The scope
+engine's tests (``test_scope.py``) run in the same build. Run it with ``python3 dv/unit/l1/test_l1.py`` (``SIM_BUILD``
 names the build folder, ``L1_SEED``, ``L1_COUNT`` and ``L1_TESTCASE`` select
 the random run).
 
@@ -258,6 +271,8 @@ the random run).
      - Eight merges, stall on a full merge list, one fetch
    * - ``test_stale_and_holding``
      - Stale MSHR, chained MSHR, holding buffer, install of the younger fill
+   * - ``test_two_blocked_fills``
+     - Chains whose head fill returns last, on one line and on two lines
    * - ``test_error_fill``
      - Error fills are not installed and replays carry ``err``
    * - ``test_refused_requests``

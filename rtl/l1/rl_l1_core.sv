@@ -405,7 +405,9 @@ module rl_l1_core
     p1_read = p1_replay_r || p1_hit;
     read_way = p1_replay_r ? p1_rep_way_r : hit_way;
     read_conflict = wr_valid && ((wr_sectors & p1_sectors) != '0);
-    p1_stall = p1_alloc_try && (look_full || !mshr_free || !way_ok);
+    // Only one MSHR of the tile may be blocked. A second one's fill could stall
+    // the response port in front of the fill that unblocks the first.
+    p1_stall = p1_alloc_try && (look_full || !mshr_free || !way_ok || (look_busy && |mshr_blocked));
     p1_park = p1_valid_r && p1_stall;
     p1_hold = p1_valid_r && !p1_stall
            && ((p1_read && read_conflict) || ((p1_alloc_try || p1_forward) && xq_full));

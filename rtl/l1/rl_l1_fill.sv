@@ -179,6 +179,16 @@ module rl_l1_fill
     hold_valid_r |-> i_mshr_active[hold_idx_r] && hold_sectors_r != '0)
   else $error("rl_l1_fill: holding buffer for an idle MSHR");
 
+  // The response register must never wait on a replay, which can wait on the
+  // crossbar request queue
+  a_one_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_mshr_blocked))
+  else $error("rl_l1_fill: more than one blocked MSHR");
+
+  a_fill_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) x1_fill && !x1_leave |=> x1_leave)
+  else $error("rl_l1_fill: fill beat stalled for more than one cycle");
+
   a_xrsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_xrsp_valid && !o_xrsp_ready |=> i_xrsp_valid && $stable(

@@ -148,6 +148,8 @@ class Env:
         self.head_new = True
         self.bank_queues = [deque() for _ in range(N_BANK)]
         self.bank_time = [0] * N_BANK
+        self.late = {}
+        self.late_queue = []
         self.rsp_current = None
         self.xreq_beats = 0
         self.cycle = 0
@@ -224,6 +226,10 @@ class Env:
     def free_bank(self, bank):
         self.bank_allow.pop(bank, None)
 
+    def delay_fill(self, laddr, cycles):
+        """Return the next fill of the line `cycles` late, behind younger responses of its bank."""
+        self.late[laddr] = cycles
+
     # Cycle loop
     async def run(self, cycles=None, until_idle=True, limit=200000, until=None):
         start = self.cycle
@@ -243,7 +249,7 @@ class Env:
 
     def idle(self):
         return (not self.cu_queue and self.current is None and not self.expect
-                and not any(self.voq) and not any(self.bank_queues)
+                and not any(self.voq) and not any(self.bank_queues) and not self.late_queue
                 and self.rsp_current is None and not self.err_events)
 
     def step(self):
@@ -543,6 +549,10 @@ class Env:
             out.append(dict(ident, half=head["half"], err=0, last=1, data=old))
         else:
             self.errors.append(f"cycle {self.cycle}: unexpected crossbar op {head['op']}")
+        if head["op"] == OP_LOAD and head["fill"] and laddr in self.late:
+            when = self.cycle + self.late.pop(laddr)
+            self.late_queue.extend((when, beat) for beat in out)
+            return
         when = max(self.bank_time[bank], self.cycle + self.rng.randint(*self.latency))
         self.bank_time[bank] = when
         for beat in out:
@@ -550,6 +560,8 @@ class Env:
 
     def drive_xrsp(self):
         dut = self.dut
+        if self.rsp_current is None and self.late_queue and self.late_queue[0][0] <= self.cycle:
+            self.rsp_current = self.late_queue.pop(0)[1]
         if self.rsp_current is None:
             ready_banks = [bank for bank in range(N_BANK)
                            if self.bank_queues[bank] and self.bank_queues[bank][0][0] <= self.cycle]
@@ -658,6 +670,34 @@ async def test_stale_and_holding(dut):
     env.load(line, 0b0010)
     await env.run()
     assert len(fills_for(env, line)) == 2, "the younger fill was not installed"
+
+
+@cocotb.test()
+async def test_two_blocked_fills(dut):
+    env = await start(dut, latency=(20, 20))
+    # Chain of three MSHRs on one line whose head fill returns last. The middle
+    # fill waits in the holding buffer, and the tail fill must not stall the
+    # response port in front of the head fill.
+    line = 0x1C3
+    env.delay_fill(line, 300)
+    env.load(line, 0b0011, key=(0, 1))
+    env.store(line, 0b0001, key=(1, 1))
+    env.load(line, 0b0011, key=(2, 1))
+    env.store(line, 0b0001, key=(3, 1))
+    env.load(line, 0b0011, key=(4, 1))
+    await env.run(limit=2000)
+    fills = fills_for(env, line)
+    assert len(fills) == 3, fills
+    assert env.hold_cycles > 0, "no fill waited in the holding buffer"
+    # The same with the two blocked MSHRs on lines of different sets
+    lines = (0x2C4, 0x3D5)
+    for index, other in enumerate(lines):
+        env.delay_fill(other, 300)
+        env.load(other, 0b0011, key=(10 + index, 1))
+        env.store(other, 0b0001, key=(12 + index, 1))
+        env.load(other, 0b0011, key=(14 + index, 1))
+    await env.run(limit=2000)
+    assert all(len(fills_for(env, other)) == 2 for other in lines), env.fills
 
 
 @cocotb.test()
