@@ -273,6 +273,9 @@ the random run).
      - Stale MSHR, chained MSHR, holding buffer, install of the younger fill
    * - ``test_two_blocked_fills``
      - Chains whose head fill returns last, on one line and on two lines
+   * - ``test_fill_port_with_held_bank``
+     - Chain fills pass the response port while a full crossbar request queue
+       holds P1 and the chain head's replay
    * - ``test_error_fill``
      - Error fills are not installed and replays carry ``err``
    * - ``test_refused_requests``

@@ -151,6 +151,8 @@ class Env:
         self.late = {}
         self.late_queue = []
         self.rsp_current = None
+        self.rsp_stall = 0
+        self.rsp_stall_max = 0
         self.xreq_beats = 0
         self.cycle = 0
         self.fills = []
@@ -568,6 +570,9 @@ class Env:
             if ready_banks:
                 bank = self.rng.choice(ready_banks)
                 self.rsp_current = self.bank_queues[bank].popleft()[1]
+        ready = int(dut.o_xrsp_ready.value)
+        self.rsp_stall = 0 if ready else self.rsp_stall + 1
+        self.rsp_stall_max = max(self.rsp_stall_max, self.rsp_stall)
         if self.rsp_current is None:
             dut.i_xrsp_valid.value = 0
             return
@@ -575,7 +580,7 @@ class Env:
         dut.i_xrsp_valid.value = 1
         for name in ("warp", "tag", "fill", "mshr", "epoch", "op", "half", "err", "last", "data"):
             getattr(dut, "i_xrsp_" + name).value = beat[name]
-        if int(dut.o_xrsp_ready.value):
+        if ready:
             self.rsp_current = None
 
 
@@ -698,6 +703,28 @@ async def test_two_blocked_fills(dut):
         env.load(other, 0b0011, key=(14 + index, 1))
     await env.run(limit=2000)
     assert all(len(fills_for(env, other)) == 2 for other in lines), env.fills
+
+
+@cocotb.test()
+async def test_fill_port_with_held_bank(dut):
+    env = await start(dut, latency=(60, 60), gap_prob=0.0)
+    # The head of a chain waits to replay behind a store that holds P1 for a
+    # full crossbar request queue. Fills of the chain must still pass the
+    # response port, because in the system the held bank may be waiting for it.
+    line, other = 0x4E1, 0x4E2
+    env.hold_bank(bank_of(other))
+    env.load(line, 0b0011, key=(20, 1))
+    env.store(line, 0b0001, key=(21, 1))
+    env.load(line, 0b0011, key=(22, 1))
+    env.store(line, 0b0001, key=(23, 1))
+    env.load(line, 0b0011, key=(24, 1))
+    for warp in range(25, 35):
+        env.store(other, 0b0001, key=(warp, 1))
+    await env.run(cycles=300, until_idle=False)
+    env.free_bank(bank_of(other))
+    await env.run(limit=2000)
+    assert len(fills_for(env, line)) == 3, env.fills
+    assert env.rsp_stall_max <= 4, f"response port stalled for {env.rsp_stall_max} cycles"
 
 
 @cocotb.test()
