@@ -219,7 +219,11 @@ Flash invalidate
 ``i_flash_inval`` of ``rl_l1_core`` clears every valid bit and marks every
 pending sector of every MSHR stale in one cycle, including an MSHR allocated
 in that same cycle. Pending fills still return to their merged loads. The
-scope engine drives it for device- and system-scope acquires.
+scope engine drives it for device- and system-scope acquires, and in the
+cycle after a store or atomic with a release part parks. The parked access
+only clears its own sectors when it issues into P1, but its acceptance is
+already a refresh point of those sectors, and loads of other warps can pass
+it. Clearing the whole L1 keeps them from hitting data fetched before it.
 
 Scope engine
 ------------
@@ -276,6 +280,9 @@ the random run).
    * - ``test_fill_port_with_held_bank``
      - Chain fills pass the response port while a full crossbar request queue
        holds P1 and the chain head's replay
+   * - ``test_parked_release_refreshes``
+     - A load of another warp misses on a line fetched before a parked
+       store-release
    * - ``test_error_fill``
      - Error fills are not installed and replays carry ``err``
    * - ``test_refused_requests``

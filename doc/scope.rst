@@ -189,6 +189,11 @@ the parked store although the CU accepted them after it. For example, warp 6
 parks a store-release of X, warp 1 stores X, and warp 3 loads X: the L2 can
 see warp 1's store, then warp 3's load, then warp 6's store.
 
+A parked access flashes the L1 one cycle after its last beat enters the slot,
+because its acceptance is a refresh point of the sectors it writes. Without
+the flash, warp 3's load in the example could hit a copy of X fetched before
+the store-release was accepted.
+
 Acquires
 --------
 

@@ -158,6 +158,7 @@ module rl_scope
   logic                                    fence_rsp_valid_r;
   cu_rsp_t                                 fence_rsp_r;
   logic                                    fence_flash_r;
+  logic                                    park_flash_r;
 
   // Acquire accesses waiting for their response
   logic    [        N_WARP-1:0]            acq_valid_r;
@@ -505,7 +506,19 @@ module rl_scope
   end
 
   assign o_sys_acq_req = (sys_state_r == SYS_WAIT);
-  assign o_flash = (fence_rsp_valid_r && fence_flash_r) || sys_done || (beat_done && !beat_sys);
+  // A parked release is a refresh point of the sectors it writes, but it only
+  // clears them in P1 when it issues. We clear the whole L1 as it parks, so
+  // loads of other warps that pass it never hit data fetched before it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_flash_r <= 1'b0;
+    end else begin
+      park_flash_r <= park_in && i_req.last;
+    end
+  end
+
+  assign o_flash = (fence_rsp_valid_r && fence_flash_r) || sys_done || (beat_done && !beat_sys)
+                || park_flash_r;
 
   // Release wait, from the cycle a release leaves the port to its response
   // or to its issue from the parking slot

@@ -728,6 +728,25 @@ async def test_fill_port_with_held_bank(dut):
 
 
 @cocotb.test()
+async def test_parked_release_refreshes(dut):
+    env = await start(dut, latency=(20, 20))
+    # A store-release waits in its parking slot for an older store of its warp.
+    # Its acceptance is a refresh point of the CU's L1, so a later load of
+    # another warp must not hit the copy fetched before it.
+    line, other = 0x5A1, 0x5A2
+    env.load(line, 0b1111, key=(1, 1))
+    await env.run()
+    env.hold_bank(bank_of(other))
+    env.store(other, 0b0001, key=(2, 1))
+    env.store(line, 0b0001, key=(2, 2), sem=SEM_RELEASE)
+    env.load(line, 0b0010, key=(3, 1))
+    await env.run(cycles=100, until_idle=False)
+    assert len(fills_for(env, line)) == 2, "a load hit a line older than a parked release"
+    env.free_bank(bank_of(other))
+    await env.run()
+
+
+@cocotb.test()
 async def test_error_fill(dut):
     env = await start(dut)
     line = 0x3C1
