@@ -148,7 +148,11 @@ class Env:
         self.head_new = True
         self.bank_queues = [deque() for _ in range(N_BANK)]
         self.bank_time = [0] * N_BANK
+        self.late = {}
+        self.late_queue = []
         self.rsp_current = None
+        self.rsp_stall = 0
+        self.rsp_stall_max = 0
         self.xreq_beats = 0
         self.cycle = 0
         self.fills = []
@@ -224,6 +228,10 @@ class Env:
     def free_bank(self, bank):
         self.bank_allow.pop(bank, None)
 
+    def delay_fill(self, laddr, cycles):
+        """Return the next fill of the line `cycles` late, behind younger responses of its bank."""
+        self.late[laddr] = cycles
+
     # Cycle loop
     async def run(self, cycles=None, until_idle=True, limit=200000, until=None):
         start = self.cycle
@@ -243,7 +251,7 @@ class Env:
 
     def idle(self):
         return (not self.cu_queue and self.current is None and not self.expect
-                and not any(self.voq) and not any(self.bank_queues)
+                and not any(self.voq) and not any(self.bank_queues) and not self.late_queue
                 and self.rsp_current is None and not self.err_events)
 
     def step(self):
@@ -543,6 +551,10 @@ class Env:
             out.append(dict(ident, half=head["half"], err=0, last=1, data=old))
         else:
             self.errors.append(f"cycle {self.cycle}: unexpected crossbar op {head['op']}")
+        if head["op"] == OP_LOAD and head["fill"] and laddr in self.late:
+            when = self.cycle + self.late.pop(laddr)
+            self.late_queue.extend((when, beat) for beat in out)
+            return
         when = max(self.bank_time[bank], self.cycle + self.rng.randint(*self.latency))
         self.bank_time[bank] = when
         for beat in out:
@@ -550,12 +562,17 @@ class Env:
 
     def drive_xrsp(self):
         dut = self.dut
+        if self.rsp_current is None and self.late_queue and self.late_queue[0][0] <= self.cycle:
+            self.rsp_current = self.late_queue.pop(0)[1]
         if self.rsp_current is None:
             ready_banks = [bank for bank in range(N_BANK)
                            if self.bank_queues[bank] and self.bank_queues[bank][0][0] <= self.cycle]
             if ready_banks:
                 bank = self.rng.choice(ready_banks)
                 self.rsp_current = self.bank_queues[bank].popleft()[1]
+        ready = int(dut.o_xrsp_ready.value)
+        self.rsp_stall = 0 if ready else self.rsp_stall + 1
+        self.rsp_stall_max = max(self.rsp_stall_max, self.rsp_stall)
         if self.rsp_current is None:
             dut.i_xrsp_valid.value = 0
             return
@@ -563,7 +580,7 @@ class Env:
         dut.i_xrsp_valid.value = 1
         for name in ("warp", "tag", "fill", "mshr", "epoch", "op", "half", "err", "last", "data"):
             getattr(dut, "i_xrsp_" + name).value = beat[name]
-        if int(dut.o_xrsp_ready.value):
+        if ready:
             self.rsp_current = None
 
 
@@ -658,6 +675,75 @@ async def test_stale_and_holding(dut):
     env.load(line, 0b0010)
     await env.run()
     assert len(fills_for(env, line)) == 2, "the younger fill was not installed"
+
+
+@cocotb.test()
+async def test_two_blocked_fills(dut):
+    env = await start(dut, latency=(20, 20))
+    # Chain of three MSHRs on one line whose head fill returns last. The middle
+    # fill waits in the holding buffer, and the tail fill must not stall the
+    # response port in front of the head fill.
+    line = 0x1C3
+    env.delay_fill(line, 300)
+    env.load(line, 0b0011, key=(0, 1))
+    env.store(line, 0b0001, key=(1, 1))
+    env.load(line, 0b0011, key=(2, 1))
+    env.store(line, 0b0001, key=(3, 1))
+    env.load(line, 0b0011, key=(4, 1))
+    await env.run(limit=2000)
+    fills = fills_for(env, line)
+    assert len(fills) == 3, fills
+    assert env.hold_cycles > 0, "no fill waited in the holding buffer"
+    # The same with the two blocked MSHRs on lines of different sets
+    lines = (0x2C4, 0x3D5)
+    for index, other in enumerate(lines):
+        env.delay_fill(other, 300)
+        env.load(other, 0b0011, key=(10 + index, 1))
+        env.store(other, 0b0001, key=(12 + index, 1))
+        env.load(other, 0b0011, key=(14 + index, 1))
+    await env.run(limit=2000)
+    assert all(len(fills_for(env, other)) == 2 for other in lines), env.fills
+
+
+@cocotb.test()
+async def test_fill_port_with_held_bank(dut):
+    env = await start(dut, latency=(60, 60), gap_prob=0.0)
+    # The head of a chain waits to replay behind a store that holds P1 for a
+    # full crossbar request queue. Fills of the chain must still pass the
+    # response port, because in the system the held bank may be waiting for it.
+    line, other = 0x4E1, 0x4E2
+    env.hold_bank(bank_of(other))
+    env.load(line, 0b0011, key=(20, 1))
+    env.store(line, 0b0001, key=(21, 1))
+    env.load(line, 0b0011, key=(22, 1))
+    env.store(line, 0b0001, key=(23, 1))
+    env.load(line, 0b0011, key=(24, 1))
+    for warp in range(25, 35):
+        env.store(other, 0b0001, key=(warp, 1))
+    await env.run(cycles=300, until_idle=False)
+    env.free_bank(bank_of(other))
+    await env.run(limit=2000)
+    assert len(fills_for(env, line)) == 3, env.fills
+    assert env.rsp_stall_max <= 4, f"response port stalled for {env.rsp_stall_max} cycles"
+
+
+@cocotb.test()
+async def test_parked_release_refreshes(dut):
+    env = await start(dut, latency=(20, 20))
+    # A store-release waits in its parking slot for an older store of its warp.
+    # Its acceptance is a refresh point of the CU's L1, so a later load of
+    # another warp must not hit the copy fetched before it.
+    line, other = 0x5A1, 0x5A2
+    env.load(line, 0b1111, key=(1, 1))
+    await env.run()
+    env.hold_bank(bank_of(other))
+    env.store(other, 0b0001, key=(2, 1))
+    env.store(line, 0b0001, key=(2, 2), sem=SEM_RELEASE)
+    env.load(line, 0b0010, key=(3, 1))
+    await env.run(cycles=100, until_idle=False)
+    assert len(fills_for(env, line)) == 2, "a load hit a line older than a parked release"
+    env.free_bank(bank_of(other))
+    await env.run()
 
 
 @cocotb.test()
