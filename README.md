@@ -128,6 +128,10 @@ Synthesis figures are before placement, with no wire delay.
   the tile's cells go). `make pnr` has not been run.
 - The crossbar alone is about 520,000 cells before placement, almost all in
   its 32 flop queues of full 64 B beats.
+- A store-release or release atomic that parks in its tile clears the whole
+  L1 when it parks, because its acceptance is a refresh point of the sectors
+  it touches; clearing only those sectors would need one more pass through
+  the L1 pipeline.
 - A bank presents one write-through acknowledgment pass at a time, so window
   stores of one bank complete at about one every five cycles with a ready
   host.
