@@ -100,13 +100,13 @@ are expected on the machine. `make model` runs the Rumur models (Debian package 
 | --- | --- | --- | --- |
 | L2 hit bandwidth, four-sector bypass loads to resident lines, 20,000 cycles | at least 80% of 256 B/cycle | 90.8% | `make test` (`test_target_hit_bandwidth`) |
 | Miss streaming, 1 MiB read, 200-cycle memory, worse DRAM port data-busy | at least 85% | 100% | `make test` (`test_dr11_streaming_misses`) |
-| Fence latency, last older store acknowledgment to release-fence response, ports 86% busy | at most 4 cycles | 3 cycles (worst of 3,827) | `make test` (`test_target_fence_latency`) |
+| Fence latency, last older store acknowledgment to release-fence response, ports 86% busy | at most 4 cycles | 3 cycles | `make test` (`test_target_fence_latency`) |
 | Hot-address FP32 atomic adds from four ports to one address | at least 0.9 atomics/cycle | 1.000 | `make test` (`test_target_hot_atomics`) |
 | Atomic ALU alone, worst setup slack at the slow corner (loop) | 3.125 ns clock | +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
 | Whole top synthesized before the system-scope unit: cells, macros, worst setup slack | 3.125 ns clock | 1,858,706, 268, -29,731 ps (2,176 failing endpoints, all in the L2 MSHR files) | `make synth` |
 | Same run, worst setup slack at endpoints outside the L2 MSHR files | 3.125 ns clock | +628 ps (tile scope engine) | `make synth` |
 | `rl_l2_bank` with the host window and the MSHR fixes, synthesized alone | 3.125 ns clock | 217,479, 39, +551 ps (no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
-| RTL line and branch coverage from the unit and top-level suites | at least 90% each | see `make coverage` output (99.9% lines, 99.8% branches on the last measured merge) | `make coverage` |
+| RTL line and branch coverage from the unit and top-level suites, 6 exclusions with reasons | at least 90% each | 99.9% of lines (3,145 of 3,149), 99.8% of branches (967 of 969) | `make coverage` |
 | `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 145,560, 28, +611 ps | `make synth SYN_DESIGN=rl_l1` |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
 | `rl_mem_mux` synthesized alone | 3.125 ns clock | 3,260, 0, +1,032 ps | `make synth SYN_DESIGN=rl_mem_mux` |
