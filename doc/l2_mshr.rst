@@ -2,20 +2,23 @@ L2 miss handling
 ================
 
 Every L2 bank has one ``rl_l2_mshr``. It holds 32 miss status holding
-registers (MSHRs) that fetch missing sectors from DRAM, a fill storage that
-collects their read data, and a write-back buffer of four entries for dirty
-victims (``rl_l2_wb``). The bank pipeline looks up a line in P2, and on a miss
-it either allocates an MSHR or merges more sectors into the one already
-pending. When the last read beat of an MSHR has arrived, we read the line out
-of fill storage and offer it to P0 as one fill. Two banks share each DRAM port
-through ``rl_mem_mux``.
+registers (MSHRs) that fetch missing sectors from DRAM or, for window lines,
+from the host port, a fill storage that collects their read data, and a
+write-back buffer of four entries for dirty victims (``rl_l2_wb``). The bank
+pipeline looks up a line in P2, and on a miss it either allocates an MSHR or
+merges more sectors into the one already pending. When the last read beat of
+an MSHR has arrived, we read the line out of fill storage and offer it to P0
+as one fill. Two banks share each DRAM port through ``rl_mem_mux``. Window
+stores and atomics leave the bank through its write-through unit
+(``rl_l2_wt``), described at the end.
 
 MSHRs
 -----
 
 An MSHR is allocated with the line address, the way the pipeline reserved,
-the sectors to fetch and the window bit and generation, which are only carried
-through to the fill. It stays valid until the pipeline signals
+the sectors to fetch and the window bit and generation. The window bit picks
+the port the MSHR fetches on, and both are carried through to the fill. It
+stays valid until the pipeline signals
 ``i_fill_done_valid`` for it, so lookups keep finding it (and its reserved
 way stays held) while the fill is installed. The pipeline signals it when the
 first request to the line replays after the fill, not when the fill is
@@ -77,7 +80,8 @@ of one ID return in order, the R beat's sector comes from ``beat_sector`` and
 RLAST moves the next burst up.
 
 AR requests are chosen round robin among the 32 MSHRs and registered, one a
-cycle. The read ID is ``{BANK[0], mshr[4:0]}``, the address is the line base
+cycle on each port. The read ID is ``{BANK[0], mshr[4:0]}`` on DRAM and
+``{BANK[1:0], mshr[4:0]}`` on the host port. The address is the line base
 plus 32 B times the first sector, the length is the number of sectors minus
 one, and the beat size is 32 B.
 
@@ -86,8 +90,9 @@ Fill storage and hand-over
 
 Fill storage is one ``rl_ram_1r1w`` of 64 rows by 512 bits, which maps to
 eight 64x64 register-file macros. Row ``{mshr, half}`` holds sectors 0 and 1
-or 2 and 3 of one MSHR, and each R beat is written under a 256-bit mask, so
-``o_r_ready`` is always high after reset. The write port only ever serves R.
+or 2 and 3 of one MSHR, and each R beat is written under a 256-bit mask. The
+write port takes one R beat a cycle, a DRAM beat first, so ``o_r_ready`` is
+always high after reset. Host beats are covered below.
 
 MSHRs with no waiting or open burst are picked round robin. The read-out
 takes three cycles, reading half 0, then half 1 while half 0 is held, then
@@ -133,14 +138,39 @@ the byte-valid mask and WLAST on the fourth. The write ID is
 ``{BANK[0], 3'b000, entry[1:0]}``. The B response frees the entry, and
 ``o_wb_release_valid`` pulses one cycle later.
 
+Host fetches
+------------
+
+An allocation with ``window`` set makes a window MSHR. It works exactly like
+a DRAM MSHR, with merges, two open bursts and the same fill read-out, but its
+bursts go out on ``o_host_ar`` from a second arbiter and AR register, and its
+beats come back on ``i_host_r``. A window MSHR never uses the DRAM port and a
+DRAM MSHR never uses the host port, so one port can stall without holding up
+the other.
+
+Host and DRAM beats can arrive in the same cycle, and fill storage has one
+write port. Host beats therefore wait in a two-beat queue, which writes
+whenever no DRAM beat is taken. ``o_host_r_ready`` is low only while that
+queue is full, so it stays high unless DRAM returns beats to this bank in
+several cycles in a row. ``o_r_ready`` toward DRAM never drops. The
+``bursts`` count of an MSHR falls when its last beat is written, not when it
+is accepted, so a line is never read out with a beat still in the queue.
+
+Two outputs tell the system unit what the window MSHRs hold. Bit ``g`` of
+``o_gen_held`` is set while any window MSHR allocated with generation ``g``
+is valid, that is from the cycle after its allocation until the cycle after
+its fill done. ``o_window_busy`` is set while any window MSHR is valid. Both
+come from registers through an OR over the 32 MSHRs.
+
 Errors
 ------
 
 A read beat with RRESP other than OKAY sets the sector's ``err`` bit, which
 the fill carries to the pipeline, and raises an ``ERR_DRAM_READ`` event with
-the line address. A B response other than OKAY raises ``ERR_DRAM_WB`` with
-the victim's line address, and the data is lost. Each cause has one pending
-event register and read errors go out first. While an event waits, later
+the line address, or ``ERR_HOST_READ`` for a host beat. A B response other
+than OKAY raises ``ERR_DRAM_WB`` with the victim's line address, and the data
+is lost. Each cause has one pending event register. DRAM read errors go out
+first, then host read errors, then write-back errors. While an event waits, later
 events of the same cause are dropped, because the status register only keeps
 the first address and the cause bit is already set.
 
@@ -177,6 +207,56 @@ Note that the 23-line figure has almost no margin, so a longer pipeline
 between fill hand-over and fill done will push it below 85%. The figure with
 the bank pipeline in the loop is given in the bank pipeline note.
 
+Write-through unit
+------------------
+
+Each bank has one ``rl_l2_wt`` next to its MSHR file. The pipeline pushes
+one entry for every window store or atomic at P5, after the bytes are written
+into the L2 copy, and the unit writes them through to the host in push order.
+An entry is one AW (AWLEN 3, AWSIZE 5, INCR, the line base, ID
+``{BANK[1:0], 5'b00000}``) and four W beats with the entry's data and
+strobes, beat 3 with WLAST. W beats of an entry start once its AW has been
+accepted. An AW is loaded straight from the push when no older entry waits
+for its AW.
+
+The unit holds eight entries, queued or waiting for their B. The line data
+(1,024 bits and 128 strobes) is needed only until the last W beat has been
+loaded, so it is kept in a two-line FIFO, while the line address stays with
+the entry for the lookup and the error address. The response fields go into
+an eight-entry FIFO and come back out with the acknowledgment.
+
+.. list-table:: Write-through unit outputs
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+   * - ``o_free``
+     - Entries the pipeline may still reserve: the smaller of the free
+       entries and the free lines of the data FIFO
+   * - ``o_lookup_hit``
+     - An entry of the looked-up line is queued or waits for its B
+   * - ``o_ack_valid``, ``o_ack``
+     - The oldest entry has its B, with its response fields and the error
+       bit; held until ``i_ack_take``
+   * - ``o_busy``
+     - Any entry is in use, until its acknowledgment is taken
+   * - ``o_err_valid``, ``o_err``
+     - One-cycle ``ERR_HOST_WR`` event with the line address, the cycle
+       after an error B
+
+The pipeline reserves an entry at P2 against ``o_free`` minus the passes in
+P3 to P5 that will push, and never pushes past it. A push lowers
+``o_free`` from the next cycle on. A line is free again the cycle after its
+fourth W beat is loaded, so with a ready host and a short write response the
+two lines carry one write-through every 4.5 cycles (nine cycles from
+reservation to the last W beat, two lines in flight). With a longer write
+response the eight entries are the limit, because each is held from its push
+until its acknowledgment is taken.
+
+All write-throughs of a bank share one ID, so the host returns their B
+responses in order and the unit matches each B to the oldest entry still
+waiting. ``o_b_ready`` is high after reset.
+
 Verification
 ------------
 
@@ -184,9 +264,13 @@ The unit testbench in ``dv/unit/l2_mshr`` puts two MSHR files (banks 0 and 1)
 behind one multiplexer. A small stand-in for P2 merges, allocates or replays
 against the lookup of the same cycle, and a Python DRAM model serves the port
 with a latency stage, optional interleaving of R beats across IDs, random
-backpressure and injected SLVERR responses. The scoreboard is written from
-the unit's interface and checks every lookup, AR, W burst, fill and error
-event. Run it with ``python3 dv/unit/l2_mshr/run.py --build <folder>``.
+backpressure and injected SLVERR responses. Each bank also has its own host
+read port, served by a second model with its own memory image, so a beat
+taken from the wrong port shows up as wrong fill data. The scoreboard is
+written from the unit's interface and checks every lookup, AR on either
+port, W burst, fill, error event and, every cycle, ``o_gen_held`` and
+``o_window_busy``. Most tests allocate window and DRAM lines at random. Run it
+with ``python3 dv/unit/l2_mshr/run.py --build <folder>``.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -213,3 +297,44 @@ event. Run it with ``python3 dv/unit/l2_mshr/run.py --build <folder>``.
    * - ``test_random_reset``
      - Backpressure on every channel, full MSHR and write-back files, reset
        under traffic and clean traffic afterwards
+   * - ``test_host_fetch``
+     - Window lines only: host ARIDs, interleaved host R, merges that open
+       further host bursts, host AR and R gaps
+   * - ``test_host_and_dram``
+     - Host and DRAM beats to one bank in the same cycle, host RREADY held
+       low while DRAM RREADY stays high
+   * - ``test_host_errors``
+     - Host read errors give ``ERR_HOST_READ``, DRAM ones ``ERR_DRAM_READ``,
+       and both causes pending at once lose neither
+   * - ``test_gen_held``
+     - Held generations set at allocation and cleared at fill done, one bit
+       for several MSHRs of one generation, window-busy
+
+The write-through unit has its own testbench in ``dv/unit/l2_wt``. A
+pipeline stand-in reserves against ``o_free`` three cycles before it pushes,
+as P2 does for P5, with random line data, strobes of whole lines or single
+words, and response fields. A host write model answers behind random AW and W
+ready gaps, B latency and B gaps, and can answer SLVERR. The scoreboard checks
+AW and W against the pushed entries in order, acknowledgments against B in
+push order, error events, ``o_busy`` and the lookup every cycle, and that
+``o_free`` never counts more than the model has room for (and exactly that
+at rest). Run it with ``python3 dv/unit/l2_wt/run.py --build <folder>``.
+
+.. list-table:: Write-through tests
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``test_basic``
+     - Stores and atomics written through and acknowledged in order
+   * - ``test_backpressure``
+     - AW, W and B gaps and slow acknowledgments, every entry in use
+   * - ``test_stream``
+     - A ready host with short B latency: at least 0.22 write-throughs a cycle
+   * - ``test_errors``
+     - Error responses: acknowledgment error bit and ``ERR_HOST_WR`` events
+   * - ``test_lookup``
+     - Lookups of a few lines hit queued entries and entries waiting for B,
+       and miss after B
+   * - ``test_reset``
+     - Reset in the middle of traffic, four times, then clean traffic

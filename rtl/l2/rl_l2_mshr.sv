@@ -810,12 +810,16 @@ module rl_l2_mshr
     i_fill_done_valid |-> state_r[i_fill_done_idx].valid && state_r[i_fill_done_idx].handed)
   else $error("rl_l2_mshr: fill done for an MSHR whose fill was not handed over");
 
-  a_fill_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
-      o_fill
-  ))
-  else $error("rl_l2_mshr: fill changed before it was accepted");
+  // The fill hand-over follows the same rules as a channel
+  rl_axi_check #(
+      .WIDTH($bits(l2_fill_t))
+  ) u_fill_check (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (o_fill_valid),
+      .i_ready  (i_fill_ready),
+      .i_payload(o_fill)
+  );
 
   a_fill_path_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(busy_entries) <= 3)
