@@ -170,9 +170,9 @@ the fill carries to the pipeline, and raises an ``ERR_DRAM_READ`` event with
 the line address, or ``ERR_HOST_READ`` for a host beat. A B response other
 than OKAY raises ``ERR_DRAM_WB`` with the victim's line address, and the data
 is lost. Each cause has one pending event register. DRAM read errors go out
-first, then host read errors, then write-back errors. While an event waits, later
-events of the same cause are dropped, because the status register only keeps
-the first address and the cause bit is already set.
+first, then host read errors, then write-back errors. While an event waits,
+later events of the same cause are dropped, because the status register only
+keeps the first address and the cause bit is already set.
 
 DRAM port multiplexer
 ---------------------
@@ -237,7 +237,7 @@ an eight-entry FIFO and come back out with the acknowledgment.
      - An entry of the looked-up line is queued or waits for its B
    * - ``o_ack_valid``, ``o_ack``
      - The oldest entry has its B, with its response fields and the error
-       bit; held until ``i_ack_take``
+       bit, held until ``i_ack_take``
    * - ``o_busy``
      - Any entry is in use, until its acknowledgment is taken
    * - ``o_err_valid``, ``o_err``
