@@ -260,8 +260,8 @@ waiting. ``o_b_ready`` is high after reset.
 Verification
 ------------
 
-The unit testbench in ``dv/unit/l2_mshr`` puts two MSHR files (banks 0 and 1)
-behind one multiplexer. A small stand-in for P2 merges, allocates or replays
+The unit testbench in ``dv/unit/l2_mshr`` puts two MSHR files (banks 2 and 3,
+so that host IDs carry both bank bits) behind one multiplexer. A small stand-in for P2 merges, allocates or replays
 against the lookup of the same cycle, and a Python DRAM model serves the port
 with a latency stage, optional interleaving of R beats across IDs, random
 backpressure and injected SLVERR responses. Each bank also has its own host

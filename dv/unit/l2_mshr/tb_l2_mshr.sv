@@ -112,6 +112,9 @@ module tb_l2_mshr
 
   assign rst_dut_n = rst_n && started;
 
+  // Banks 2 and 3, so that host IDs carry both bank bits
+  localparam int unsigned FIRST_BANK = 2;
+
   localparam logic [1:0] RES_NONE = 2'd0;
   localparam logic [1:0] RES_ALLOC = 2'd1;
   localparam logic [1:0] RES_MERGE = 2'd2;
@@ -209,7 +212,7 @@ module tb_l2_mshr
     assign err_addr[bank]     = err.addr;
 
     rl_l2_mshr #(
-        .BANK(bank)
+        .BANK(FIRST_BANK + bank)
     ) u_mshr (
         .i_clk                 (clk),
         .i_rst_n               (rst_dut_n),

@@ -13,6 +13,7 @@ N_SECTOR = 4
 N_MSHR = 32
 N_WB = 4
 N_BANK = 2
+FIRST_BANK = 2
 ALL_SECTORS = (1 << N_SECTOR) - 1
 
 RES_NONE, RES_ALLOC, RES_MERGE, RES_RETRY = range(4)
@@ -676,7 +677,7 @@ class Harness:
             bank, idx = rid >> 5, rid & 31
         else:
             bank, idx = host_bank, rid & 31
-            assert rid >> 5 == bank, f"host ARID {rid:#x} for bank {bank}"
+            assert rid >> 5 == FIRST_BANK + bank, f"host ARID {rid:#x} for bank {bank}"
         entry = self.mshr[bank].get(idx)
         assert entry is not None and not entry.filled, f"AR for idle MSHR {bank}/{idx}"
         assert entry.window == int(host_bank is not None), (
