@@ -25,8 +25,12 @@ ci:
 help:
 	@echo "make lint | elab | test | ci | model"
 
-# Lint both shipped builds: simulation models and synthesis macros
-lint: lint-sim lint-syn
+# Lint both shipped builds: simulation models and synthesis macros, at the
+# product's sizes and at the reduced size sets (RL_LAYOUT for make pnr,
+# RL_FORMAL for proofs of single units)
+SIZE_SETS := RL_LAYOUT RL_FORMAL
+
+lint: lint-sim lint-syn $(addprefix lint-size-,$(SIZE_SETS))
 
 lint-sim:
 	$(VERILATOR) --lint-only -Wall lint/verilator.vlt $(RTL_FILES) --top-module $(TOP)
@@ -35,6 +39,12 @@ lint-sim:
 lint-syn:
 	$(VERILATOR) --lint-only -Wall -DSYNTHESIS lint/verilator.vlt $(MACRO_VIEW) $(RTL_FILES) --top-module $(TOP)
 	$(SLANG) -q -DSYNTHESIS --top $(TOP) $(MACRO_VIEW) $(RTL_FILES)
+
+lint-size-%:
+	$(VERILATOR) --lint-only -Wall -D$* lint/verilator.vlt $(RTL_FILES) --top-module $(TOP)
+	$(VERILATOR) --lint-only -Wall -DSYNTHESIS -D$* lint/verilator.vlt $(MACRO_VIEW) $(RTL_FILES) --top-module $(TOP)
+	$(SLANG) -q -D$* --top $(TOP) $(RTL_FILES)
+	$(SLANG) -q -DSYNTHESIS -D$* --top $(TOP) $(MACRO_VIEW) $(RTL_FILES)
 
 # Whole design through Yosys: no latch, loop, undriven or multiply driven net
 elab:

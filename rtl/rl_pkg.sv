@@ -8,9 +8,58 @@ package rl_pkg;
   localparam int unsigned CU_W = 2;
   localparam int unsigned BANK_W = 2;
 
-  // Compute-unit port
+  // Size sets. The default is the product. RL_LAYOUT keeps every structure,
+  // stage, macro kind and datapath width but fewer entries, so that one tile or
+  // one bank fits a layout run. RL_FORMAL is the smallest set in which requests
+  // still collide, for proofs of single units.
+`ifdef RL_FORMAL
+  localparam int unsigned N_WARP = 2;
+  localparam int unsigned L1_SETS = 4;
+  localparam int unsigned L1_MSHRS = 4;
+  localparam int unsigned L1_MERGE = 2;
+  localparam int unsigned L1_XQ_DEPTH = 2;
+  localparam int unsigned L2_SETS = 4;
+  localparam int unsigned L2_MSHRS = 4;
+  localparam int unsigned L2_WB = 2;
+  localparam int unsigned L2_REPLAY = 6;
+  localparam int unsigned L2_PAYLOAD = 2;
+  localparam int unsigned L2_WT = 2;
+  localparam int unsigned XREQ_DEPTH = 2;
+  localparam int unsigned XRSP_DEPTH = 2;
+`elsif RL_LAYOUT
+  localparam int unsigned N_WARP = 8;
+  localparam int unsigned L1_SETS = 64;
+  localparam int unsigned L1_MSHRS = 8;
+  localparam int unsigned L1_MERGE = 4;
+  localparam int unsigned L1_XQ_DEPTH = 2;
+  localparam int unsigned L2_SETS = 16;
+  localparam int unsigned L2_MSHRS = 16;
+  localparam int unsigned L2_WB = 2;
+  localparam int unsigned L2_REPLAY = 12;
+  localparam int unsigned L2_PAYLOAD = 2;
+  localparam int unsigned L2_WT = 4;
+  localparam int unsigned XREQ_DEPTH = 4;
+  localparam int unsigned XRSP_DEPTH = 6;
+`else
   localparam int unsigned N_WARP = 48;
+  localparam int unsigned L1_SETS = 64;
+  localparam int unsigned L1_MSHRS = 32;
+  localparam int unsigned L1_MERGE = 8;
+  localparam int unsigned L1_XQ_DEPTH = 4;
+  localparam int unsigned L2_SETS = 64;
+  localparam int unsigned L2_MSHRS = 32;
+  localparam int unsigned L2_WB = 4;
+  localparam int unsigned L2_REPLAY = 48;
+  localparam int unsigned L2_PAYLOAD = 4;
+  localparam int unsigned L2_WT = 8;
+  localparam int unsigned XREQ_DEPTH = 4;
+  localparam int unsigned XRSP_DEPTH = 6;
+`endif
+
+  // Compute-unit port. The warp field keeps its width in every size set, and
+  // WARP_IDX_W is what tables indexed by warp need.
   localparam int unsigned WARP_W = 6;
+  localparam int unsigned WARP_IDX_W = (N_WARP > 1) ? $clog2(N_WARP) : 1;
   localparam int unsigned TAG_W = 8;
   localparam int unsigned PADDR_W = 40;
 
@@ -27,39 +76,28 @@ package rl_pkg;
   localparam int unsigned LINE_W = LINE_BYTES * 8;
 
   // L1
-  localparam int unsigned L1_SETS = 64;
   localparam int unsigned L1_WAYS = 4;
-  localparam int unsigned L1_SET_W = 6;
+  localparam int unsigned L1_SET_W = (L1_SETS > 1) ? $clog2(L1_SETS) : 1;
   localparam int unsigned L1_WAY_W = 2;
   localparam int unsigned L1_TAG_W = LADDR_W - L1_SET_W;
-  localparam int unsigned L1_MSHRS = 32;
-  localparam int unsigned L1_MSHR_W = 5;
-  localparam int unsigned L1_MERGE = 8;
+  localparam int unsigned L1_MSHR_W = (L1_MSHRS > 1) ? $clog2(L1_MSHRS) : 1;
 
   // L2 bank
-  localparam int unsigned L2_SETS = 64;
   localparam int unsigned L2_WAYS = 16;
-  localparam int unsigned L2_SET_W = 6;
+  localparam int unsigned L2_SET_W = (L2_SETS > 1) ? $clog2(L2_SETS) : 1;
   localparam int unsigned L2_WAY_W = 4;
   localparam int unsigned L2_TAG_W = LADDR_W - BANK_W - L2_SET_W;
-  localparam int unsigned L2_MSHRS = 32;
-  localparam int unsigned L2_MSHR_W = 5;
-  localparam int unsigned L2_WB = 4;
-  localparam int unsigned L2_WB_W = 2;
-  localparam int unsigned L2_REPLAY = 48;
-  localparam int unsigned L2_PAYLOAD = 4;
-  localparam int unsigned L2_PAYLOAD_W = 2;
+  localparam int unsigned L2_MSHR_W = (L2_MSHRS > 1) ? $clog2(L2_MSHRS) : 1;
+  localparam int unsigned L2_WB_W = (L2_WB > 1) ? $clog2(L2_WB) : 1;
+  localparam int unsigned L2_PAYLOAD_W = (L2_PAYLOAD > 1) ? $clog2(L2_PAYLOAD) : 1;
   localparam int unsigned L2_GEN_W = 4;
   localparam int unsigned N_GEN = 1 << L2_GEN_W;
   localparam int unsigned L2_WORD_W = 3;
-  localparam int unsigned L2_WT = 8;
-  localparam int unsigned L2_WT_CNT_W = 4;
+  localparam int unsigned L2_WT_CNT_W = $clog2(L2_WT + 1);
   localparam int unsigned L2_INIT_CYCLES = L2_SETS;
 
   // Crossbar queues
-  localparam int unsigned XREQ_DEPTH = 4;
-  localparam int unsigned XRSP_DEPTH = 6;
-  localparam int unsigned XRSP_CNT_W = 3;
+  localparam int unsigned XRSP_CNT_W = $clog2(XRSP_DEPTH + 1);
   localparam int unsigned XBAR_AGE_LIMIT = 16;
 
   // AXI memory and host ports
@@ -331,6 +369,11 @@ package rl_pkg;
   // Response beats of a load: one per half-line its sectors touch
   function automatic logic [1:0] beats_of(input logic [N_SECTOR-1:0] sectors);
     return 2'(|sectors[1:0]) + 2'(|sectors[3:2]);
+  endfunction
+
+  // Table row of a warp. The request checker refuses a warp past N_WARP.
+  function automatic logic [WARP_IDX_W-1:0] warp_idx(input logic [WARP_W-1:0] warp);
+    return warp[WARP_IDX_W-1:0];
   endfunction
 
   function automatic logic is_dram_port_of(input logic [BANK_W-1:0] bank);

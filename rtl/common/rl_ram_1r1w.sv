@@ -27,6 +27,8 @@ module rl_ram_1r1w #(
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned MACRO_ADDR_W = 6;
+  localparam int unsigned LOW_W = (ADDR_W < MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
   /* verilator lint_on UNUSEDPARAM */
 
 `ifdef SYNTHESIS
@@ -40,7 +42,8 @@ module rl_ram_1r1w #(
     logic [PAD_W-1:0]       rdata_pad;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    if (DEPTH % MACRO_DEPTH != 0) begin : g_bad_shape
+    // A shallower array leaves the top rows of its macros unused
+    if (DEPTH > MACRO_DEPTH && DEPTH % MACRO_DEPTH != 0) begin : g_bad_shape
       $error("rl_ram_1r1w: depth must be a multiple of 64 for macros");
     end
 
@@ -63,10 +66,10 @@ module rl_ram_1r1w #(
           .rclk     (i_clk),
           .wclk     (i_clk),
           .ren_in   (row_re),
-          .raddr_in (i_raddr[5:0]),
+          .raddr_in (MACRO_ADDR_W'(i_raddr[LOW_W-1:0])),
           .rdata_out(row_rdata[row][col]),
           .wen_in   (row_we),
-          .waddr_in (i_waddr[5:0]),
+          .waddr_in (MACRO_ADDR_W'(i_waddr[LOW_W-1:0])),
           .wdata_in (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
           .wmask_in (wmask_pad[col*MACRO_WIDTH+:MACRO_WIDTH])
         );

@@ -21,9 +21,11 @@ module rl_ram_sp #(
   localparam bit USE_MACRO = (BITS > 4096);
   localparam int unsigned MACRO_DEPTH = 256;
   localparam int unsigned MACRO_WIDTH = (WIDTH % 256 == 0) ? 256 : 128;
-  localparam int unsigned ROWS = DEPTH / MACRO_DEPTH;
+  localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned COLS = WIDTH / MACRO_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned MACRO_ADDR_W = 8;
+  localparam int unsigned LOW_W = (ADDR_W < MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
   /* verilator lint_on UNUSEDPARAM */
 
 `ifdef SYNTHESIS
@@ -31,7 +33,8 @@ module rl_ram_sp #(
     logic [MACRO_WIDTH-1:0] row_rdata[ROWS][COLS];
     logic [ROW_W-1:0]       row_sel_r;
 
-    if (DEPTH % MACRO_DEPTH != 0 || WIDTH % MACRO_WIDTH != 0) begin : g_bad_shape
+    // A shallower array leaves the top rows of its macros unused
+    if ((DEPTH > MACRO_DEPTH && DEPTH % MACRO_DEPTH != 0) || WIDTH % MACRO_WIDTH != 0) begin : g_bad_shape
       $error("rl_ram_sp: no macro tiling for this shape");
     end
 
@@ -50,7 +53,7 @@ module rl_ram_sp #(
             .clk    (i_clk),
             .ce_in  (row_ce),
             .we_in  (i_we),
-            .addr_in(i_addr[7:0]),
+            .addr_in(MACRO_ADDR_W'(i_addr[LOW_W-1:0])),
             .wd_in  (i_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out (row_rdata[row][col])
           );
@@ -59,7 +62,7 @@ module rl_ram_sp #(
             .clk    (i_clk),
             .ce_in  (row_ce),
             .we_in  (i_we),
-            .addr_in(i_addr[7:0]),
+            .addr_in(MACRO_ADDR_W'(i_addr[LOW_W-1:0])),
             .wd_in  (i_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out (row_rdata[row][col])
           );

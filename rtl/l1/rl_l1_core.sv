@@ -62,7 +62,7 @@ module rl_l1_core
   localparam int unsigned RSP_DEPTH = 4;
   localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned RSP_AGE_LIMIT = 8;
-  localparam int unsigned XQ_DEPTH = 4;
+  localparam int unsigned XQ_DEPTH = L1_XQ_DEPTH;
   localparam int unsigned XQ_CNT_W = $clog2(XQ_DEPTH + 1);
   localparam int unsigned XQ_W = $bits(xreq_t) + BANK_W;
   localparam int unsigned ROW_W = L1_SET_W + L1_WAY_W;

@@ -67,8 +67,8 @@ module rl_l1_mshr
   localparam int unsigned SLOT_W = $clog2(L1_MERGE);
   localparam int unsigned CNT_W = $clog2(L1_MERGE + 1);
 
-  // Merge list rows hold four slots of one entry
-  localparam int unsigned LANES = 4;
+  // Merge list rows hold up to four slots of one entry
+  localparam int unsigned LANES = (L1_MERGE < 4) ? L1_MERGE : 4;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned LIST_W = WARP_W + TAG_W + N_SECTOR;
   localparam int unsigned LIST_ROW_W = LANES * LIST_W;
@@ -210,11 +210,11 @@ module rl_l1_mshr
     list_we     = i_alloc || i_merge;
     list_wentry = i_alloc ? o_free_idx : merge_idx;
     list_wslot  = i_alloc ? '0 : SLOT_W'(count_r[merge_idx]);
-    list_waddr  = {list_wentry, list_wslot[SLOT_W-1:LANE_W]};
+    list_waddr  = LIST_ADDR_W'({list_wentry, list_wslot} >> LANE_W);
     list_wdata  = '{warp: i_warp, tag: i_tag, sectors: i_sectors};
     list_wmask  = LIST_ROW_W'({LIST_W{1'b1}}) << (LIST_W * list_wslot[LANE_W-1:0]);
     list_re     = rep_valid_nxt;
-    list_raddr  = {rep_idx_nxt, rep_slot_nxt[SLOT_W-1:LANE_W]};
+    list_raddr  = LIST_ADDR_W'({rep_idx_nxt, rep_slot_nxt} >> LANE_W);
   end
 
   rl_ram_1r1w #(
@@ -382,5 +382,11 @@ module rl_l1_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rep_take |-> rep_valid_r)
   else $error("rl_l1_mshr: replay taken while none is offered");
 `endif
+
+
+  // Size set checks
+  if (L1_MERGE < 2 || L1_MERGE % LANES != 0) begin : g_bad_merge
+    $error("rl_l1_mshr: merge slots must fill whole list rows");
+  end
 
 endmodule

@@ -228,7 +228,7 @@ module rl_scope
                     || (i_wait_busy && i_wait_warp == WARP_W'(warp))
                     || (event_busy && event_warp == WARP_W'(warp));
     end
-    in_pipe = pipe_has[i_req.hdr.warp];
+    in_pipe = pipe_has[warp_idx(i_req.hdr.warp)];
   end
 
   // Port stalls. A release waits at the port until its warp has nothing left
@@ -249,7 +249,7 @@ module rl_scope
   always_comb begin
     o_req_valid = park_req_valid || (i_req_valid && in_forward && !stall);
     o_req       = park_req_valid ? park_req : i_req;
-    out_epoch   = epoch_r[o_req.hdr.warp];
+    out_epoch   = epoch_r[warp_idx(o_req.hdr.warp)];
     o_req_epoch = out_epoch;
   end
 
@@ -294,8 +294,8 @@ module rl_scope
 
   always_ff @(posedge i_clk) begin
     if (park_in && i_req.last) begin
-      park_epoch_r[i_req.hdr.warp] <= epoch_r[i_req.hdr.warp];
-      park_acq_r[i_req.hdr.warp]   <= in_acquire;
+      park_epoch_r[warp_idx(i_req.hdr.warp)] <= epoch_r[warp_idx(i_req.hdr.warp)];
+      park_acq_r[warp_idx(i_req.hdr.warp)]   <= in_acquire;
     end
   end
 
@@ -360,7 +360,7 @@ module rl_scope
     if (!i_rst_n) begin
       epoch_r <= '0;
     end else if (flip) begin
-      epoch_r[i_req.hdr.warp] <= !epoch_r[i_req.hdr.warp];
+      epoch_r[warp_idx(i_req.hdr.warp)] <= !epoch_r[warp_idx(i_req.hdr.warp)];
     end
   end
 
@@ -384,24 +384,24 @@ module rl_scope
       fence_sys_done_r <= '0;
     end else begin
       if (fence_fire) begin
-        fence_valid_r[fence_pick] <= 1'b0;
+        fence_valid_r[warp_idx(fence_pick)] <= 1'b0;
       end
       if (sys_done && !sys_for_rsp_r) begin
-        fence_sys_done_r[sys_warp_r] <= 1'b1;
+        fence_sys_done_r[warp_idx(sys_warp_r)] <= 1'b1;
       end
       if (fence_take) begin
-        fence_valid_r[i_req.hdr.warp]    <= 1'b1;
-        fence_sys_done_r[i_req.hdr.warp] <= 1'b0;
+        fence_valid_r[warp_idx(i_req.hdr.warp)]    <= 1'b1;
+        fence_sys_done_r[warp_idx(i_req.hdr.warp)] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (fence_take) begin
-      fence_tag_r[i_req.hdr.warp]     <= i_req.hdr.tag;
-      fence_release_r[i_req.hdr.warp] <= in_release;
-      fence_epoch_r[i_req.hdr.warp]   <= epoch_r[i_req.hdr.warp];
-      fence_acq_r[i_req.hdr.warp]     <= in_acq_kind;
+      fence_tag_r[warp_idx(i_req.hdr.warp)]     <= i_req.hdr.tag;
+      fence_release_r[warp_idx(i_req.hdr.warp)] <= in_release;
+      fence_epoch_r[warp_idx(i_req.hdr.warp)]   <= epoch_r[warp_idx(i_req.hdr.warp)];
+      fence_acq_r[warp_idx(i_req.hdr.warp)]     <= in_acq_kind;
     end
   end
 
@@ -412,14 +412,14 @@ module rl_scope
       fence_flash_r     <= 1'b0;
     end else begin
       fence_rsp_valid_r <= fence_fire;
-      fence_flash_r     <= fence_fire && fence_acq_r[fence_pick] == ACQ_DEVICE;
+      fence_flash_r     <= fence_fire && fence_acq_r[warp_idx(fence_pick)] == ACQ_DEVICE;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (fence_fire) begin
       fence_rsp_r.warp <= fence_pick;
-      fence_rsp_r.tag  <= fence_tag_r[fence_pick];
+      fence_rsp_r.tag  <= fence_tag_r[warp_idx(fence_pick)];
       fence_rsp_r.half <= 1'b0;
       fence_rsp_r.err  <= 1'b0;
       fence_rsp_r.last <= 1'b1;
@@ -436,13 +436,13 @@ module rl_scope
   always_comb begin
     park_sys = park_req.hdr.scope == SCOPE_SYSTEM;
     acq_set = (forward_take && i_req.last && in_acquire)
-           || (park_take && park_req.last && park_acq_r[park_req.hdr.warp]);
+           || (park_take && park_req.last && park_acq_r[warp_idx(park_req.hdr.warp)]);
     acq_set_warp = o_req.hdr.warp;
     acq_set_tag = o_req.hdr.tag;
     acq_set_sys = park_req_valid ? park_sys : (i_req.hdr.scope == SCOPE_SYSTEM);
-    beat_acq = i_beat_valid && i_beat_last && acq_valid_r[i_beat_warp]
-            && (acq_tag_r[i_beat_warp] == i_beat_tag);
-    beat_sys = beat_acq && acq_sys_r[i_beat_warp];
+    beat_acq = i_beat_valid && i_beat_last && acq_valid_r[warp_idx(i_beat_warp)] &&
+        (acq_tag_r[warp_idx(i_beat_warp)] == i_beat_tag);
+    beat_sys = beat_acq && acq_sys_r[warp_idx(i_beat_warp)];
   end
 
   assign o_beat_hold = beat_sys && (sys_state_r != SYS_PASS);
@@ -453,18 +453,18 @@ module rl_scope
       acq_valid_r <= '0;
     end else begin
       if (beat_done) begin
-        acq_valid_r[i_beat_warp] <= 1'b0;
+        acq_valid_r[warp_idx(i_beat_warp)] <= 1'b0;
       end
       if (acq_set) begin
-        acq_valid_r[acq_set_warp] <= 1'b1;
+        acq_valid_r[warp_idx(acq_set_warp)] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (acq_set) begin
-      acq_sys_r[acq_set_warp] <= acq_set_sys;
-      acq_tag_r[acq_set_warp] <= acq_set_tag;
+      acq_sys_r[warp_idx(acq_set_warp)] <= acq_set_sys;
+      acq_tag_r[warp_idx(acq_set_warp)] <= acq_set_tag;
     end
   end
 
@@ -523,9 +523,9 @@ module rl_scope
   // Release wait, from the cycle a release leaves the port to its response
   // or to its issue from the parking slot
   always_comb begin
-    fence_release_done = fence_fire && fence_release_r[fence_pick];
-    fence_wait         = now_r - stamp_r[fence_pick];
-    park_wait          = now_r - stamp_r[park_req.hdr.warp];
+    fence_release_done = fence_fire && fence_release_r[warp_idx(fence_pick)];
+    fence_wait         = now_r - stamp_r[warp_idx(fence_pick)];
+    park_wait          = now_r - stamp_r[warp_idx(park_req.hdr.warp)];
     fence_wait_sat     = saturate(fence_wait);
     park_wait_sat      = saturate(park_wait);
   end
@@ -550,7 +550,7 @@ module rl_scope
 
   always_ff @(posedge i_clk) begin
     if (flip) begin
-      stamp_r[i_req.hdr.warp] <= now_r;
+      stamp_r[warp_idx(i_req.hdr.warp)] <= now_r;
     end
   end
 
@@ -558,17 +558,19 @@ module rl_scope
   assign o_release_wait  = release_wait_r;
 
 `ifndef SYNTHESIS
-  logic   in_warp_busy;
-  logic   flip_into_zero;
+  logic in_warp_busy;
+  logic flip_into_zero;
   count_t inc_before;
   count_t dec_before;
-  logic   fence_slot_free;
+  logic fence_slot_free;
+  logic [WARP_IDX_W-1:0] req_row;
 
-  assign in_warp_busy = fence_valid_r[i_req.hdr.warp] || acq_valid_r[i_req.hdr.warp];
-  assign flip_into_zero = count_zero[i_req.hdr.warp][!epoch_r[i_req.hdr.warp]];
+  assign req_row = warp_idx(i_req.hdr.warp);
+  assign in_warp_busy = fence_valid_r[req_row] || acq_valid_r[req_row];
+  assign flip_into_zero = count_zero[req_row][!epoch_r[req_row]];
   assign inc_before = count_r[inc_warp][inc_epoch];
   assign dec_before = count_r[i_cu_rsp_warp][i_cu_rsp_epoch];
-  assign fence_slot_free = !fence_valid_r[i_req.hdr.warp];
+  assign fence_slot_free = !fence_valid_r[req_row];
 
   a_flip_into_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flip |-> flip_into_zero)

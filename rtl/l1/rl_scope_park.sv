@@ -31,8 +31,7 @@ module rl_scope_park
     output logic                 o_done
 );
 
-  localparam int unsigned RAM_DEPTH = 128;
-  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned RAM_DEPTH = 2 << WARP_IDX_W;
 
   typedef struct packed {
     logic [TAG_W-1:0]      tag;
@@ -51,26 +50,28 @@ module rl_scope_park
   localparam int unsigned RAM_W = $bits(park_beat_t);
 
   // Slot state
-  logic       [ N_WARP-1:0]              parked_r;
-  logic       [ N_WARP-1:0][LADDR_W-1:0] laddr_r;
-  logic       [ N_WARP-1:0]              two_r;
-  logic       [ N_WARP-1:0]              first_half_r;
-  park_beat_t                            wr_beat;
-  logic       [LADDR_W-1:0]              park_laddr;
+  logic       [    N_WARP-1:0]              parked_r;
+  logic       [    N_WARP-1:0][LADDR_W-1:0] laddr_r;
+  logic       [    N_WARP-1:0]              two_r;
+  logic       [    N_WARP-1:0]              first_half_r;
+  park_beat_t                               wr_beat;
+  logic       [   LADDR_W-1:0]              park_laddr;
+  logic       [WARP_IDX_W-1:0]              park_row;
+  logic       [WARP_IDX_W-1:0]              look_row;
 
   // Issue
-  logic                                  active_r;
-  logic       [ WARP_W-1:0]              warp_r;
-  logic                                  half_r;
-  logic                                  data_r;
-  logic                                  start;
-  logic       [ WARP_W-1:0]              pick;
-  logic                                  last_beat;
-  logic                                  finish;
-  logic                                  read;
-  logic       [ WARP_W-1:0]              read_warp;
-  logic                                  read_half;
-  park_beat_t                            rd_beat;
+  logic                                     active_r;
+  logic       [    WARP_W-1:0]              warp_r;
+  logic                                     half_r;
+  logic                                     data_r;
+  logic                                     start;
+  logic       [    WARP_W-1:0]              pick;
+  logic                                     last_beat;
+  logic                                     finish;
+  logic                                     read;
+  logic       [    WARP_W-1:0]              read_warp;
+  logic                                     read_half;
+  park_beat_t                               rd_beat;
 
   function automatic logic [WARP_W-1:0] first_of(input logic [N_WARP-1:0] vec);
     logic [WARP_W-1:0] idx;
@@ -86,6 +87,7 @@ module rl_scope_park
   // Park
   always_comb begin
     park_laddr      = i_park_beat.hdr.addr[PADDR_W-1:LINE_OFF_W];
+    park_row        = warp_idx(i_park_beat.hdr.warp);
     wr_beat.tag     = i_park_beat.hdr.tag;
     wr_beat.op      = i_park_beat.hdr.op;
     wr_beat.aop     = i_park_beat.hdr.aop;
@@ -103,12 +105,12 @@ module rl_scope_park
   always_comb begin
     pick      = first_of(i_ready);
     start     = !active_r && i_allow && (i_ready != '0);
-    last_beat = !two_r[warp_r] || half_r;
+    last_beat = !two_r[warp_idx(warp_r)] || half_r;
     finish    = data_r && i_req_take && last_beat;
     read      = start || (active_r && !finish);
     if (start) begin
       read_warp = pick;
-      read_half = first_half_r[pick];
+      read_half = first_half_r[warp_idx(pick)];
     end else begin
       read_warp = warp_r;
       read_half = half_r || (data_r && i_req_take);
@@ -126,7 +128,7 @@ module rl_scope_park
       if (start) begin
         active_r <= 1'b1;
         warp_r   <= pick;
-        half_r   <= first_half_r[pick];
+        half_r   <= first_half_r[warp_idx(pick)];
       end else if (finish) begin
         active_r <= 1'b0;
       end else if (data_r && i_req_take) begin
@@ -141,10 +143,10 @@ module rl_scope_park
   ) u_beats (
       .i_clk  (i_clk),
       .i_re   (read),
-      .i_raddr(RAM_ADDR_W'({read_warp, read_half})),
+      .i_raddr({warp_idx(read_warp), read_half}),
       .o_rdata(rd_beat),
       .i_we   (i_park),
-      .i_waddr(RAM_ADDR_W'({i_park_beat.hdr.warp, i_park_beat.half})),
+      .i_waddr({park_row, i_park_beat.half}),
       .i_wdata(wr_beat),
       .i_wmask('1)
   );
@@ -157,7 +159,7 @@ module rl_scope_park
     o_req.hdr.asize   = rd_beat.asize;
     o_req.hdr.scope   = rd_beat.scope;
     o_req.hdr.sem     = rd_beat.sem;
-    o_req.hdr.addr    = {laddr_r[warp_r], {LINE_OFF_W{1'b0}}};
+    o_req.hdr.addr    = {laddr_r[warp_idx(warp_r)], {LINE_OFF_W{1'b0}}};
     o_req.hdr.sectors = rd_beat.sectors;
     o_req.half        = rd_beat.half;
     o_req.last        = rd_beat.last;
@@ -175,33 +177,33 @@ module rl_scope_park
       parked_r <= '0;
     end else begin
       if (i_park && i_park_beat.last) begin
-        parked_r[i_park_beat.hdr.warp] <= 1'b1;
+        parked_r[park_row] <= 1'b1;
       end
       if (finish) begin
-        parked_r[warp_r] <= 1'b0;
+        parked_r[warp_idx(warp_r)] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_park) begin
-      laddr_r[i_park_beat.hdr.warp] <= park_laddr;
-      two_r[i_park_beat.hdr.warp]        <= (|i_park_beat.hdr.sectors[1:0])
-                                         && (|i_park_beat.hdr.sectors[3:2]);
-      first_half_r[i_park_beat.hdr.warp] <= ~|i_park_beat.hdr.sectors[1:0];
+      laddr_r[park_row]      <= park_laddr;
+      two_r[park_row]        <= (|i_park_beat.hdr.sectors[1:0]) && (|i_park_beat.hdr.sectors[3:2]);
+      first_half_r[park_row] <= ~|i_park_beat.hdr.sectors[1:0];
     end
   end
 
+  assign look_row      = warp_idx(i_look_warp);
   assign o_parked      = parked_r;
-  assign o_look_parked = parked_r[i_look_warp];
-  assign o_look_line   = parked_r[i_look_warp] && (laddr_r[i_look_warp] == i_look_laddr);
+  assign o_look_parked = parked_r[look_row];
+  assign o_look_line   = parked_r[look_row] && (laddr_r[look_row] == i_look_laddr);
 
 `ifndef SYNTHESIS
   logic park_busy;
   logic take_warp_parked;
 
-  assign park_busy        = parked_r[i_park_beat.hdr.warp];
-  assign take_warp_parked = parked_r[warp_r];
+  assign park_busy        = parked_r[park_row];
+  assign take_warp_parked = parked_r[warp_idx(warp_r)];
 
   a_one_release_per_warp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park |-> !park_busy)

@@ -349,7 +349,7 @@ module rl_l2_mshr
 
   always_ff @(posedge i_clk) begin
     if (ar_load) begin
-      ar_r.id    <= HOST_ID_W'({BANK[0], ar_idx});
+      ar_r.id    <= HOST_ID_W'({BANK[0], (DRAM_ID_W - 1)'(ar_idx)});
       ar_r.addr  <= {ar_laddr, ar_first, $clog2(SECTOR_BYTES)'(0)};
       ar_r.len   <= 8'(ar_last - ar_first);
       ar_r.size  <= AXI_SIZE_32B;
@@ -390,7 +390,7 @@ module rl_l2_mshr
 
   always_ff @(posedge i_clk) begin
     if (host_ar_load) begin
-      host_ar_r.id    <= {BANK_W'(BANK), host_ar_idx};
+      host_ar_r.id    <= {BANK_W'(BANK), (HOST_ID_W - BANK_W)'(host_ar_idx)};
       host_ar_r.addr  <= {host_ar_laddr, host_ar_first, $clog2(SECTOR_BYTES)'(0)};
       host_ar_r.len   <= 8'(host_ar_last - host_ar_first);
       host_ar_r.size  <= AXI_SIZE_32B;
@@ -877,5 +877,11 @@ module rl_l2_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_window_busy == (o_gen_held != '0))
   else $error("rl_l2_mshr: held generations disagree with the window MSHRs");
 `endif
+
+
+  // Size set checks
+  if (L2_MSHR_W > DRAM_ID_W - 1 || L2_MSHR_W > HOST_ID_W - BANK_W) begin : g_bad_id
+    $error("rl_l2_mshr: the MSHR index does not fit the AXI IDs");
+  end
 
 endmodule

@@ -210,4 +210,13 @@ module rl_l2_pipe_input
   else $error("rl_l2_pipe_input: second store beat missing or out of order");
 `endif
 
+
+  // Size set checks
+  if (L2_REPLAY <= RQ_MARGIN) begin : g_bad_replay
+    $error("rl_l2_pipe_input: the replay queue must be deeper than its intake margin");
+  end
+  if (XRSP_DEPTH < 2) begin : g_bad_credit
+    $error("rl_l2_pipe_input: a response queue must hold one two-beat response");
+  end
+
 endmodule

@@ -191,7 +191,7 @@ module rl_l2_wb
 
   always_ff @(posedge i_clk) begin
     if (aw_load) begin
-      aw_r.id    <= HOST_ID_W'({BANK[0], 3'b000, issue_idx});
+      aw_r.id    <= HOST_ID_W'({BANK[0], (DRAM_ID_W - 1)'(issue_idx)});
       aw_r.addr  <= {laddr_r[issue_idx], LINE_OFF_W'(0)};
       aw_r.len   <= 8'(BEATS - 1);
       aw_r.size  <= AXI_SIZE_32B;
@@ -343,5 +343,11 @@ module rl_l2_wb
     !(i_data_valid && issue_full) && !(aw_fire && order_full))
   else $error("rl_l2_wb: order queue overflow");
 `endif
+
+
+  // Size set checks
+  if (L2_WB_W > DRAM_ID_W - 1) begin : g_bad_id
+    $error("rl_l2_wb: the write-back index does not fit the AXI ID");
+  end
 
 endmodule

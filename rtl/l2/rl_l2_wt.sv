@@ -204,7 +204,7 @@ module rl_l2_wt
 
   always_ff @(posedge i_clk) begin
     if (aw_load) begin
-      aw_r.id    <= {BANK_W'(BANK), L2_MSHR_W'(0)};
+      aw_r.id    <= {BANK_W'(BANK), (HOST_ID_W - BANK_W)'(0)};
       aw_r.addr  <= {aw_laddr, LINE_OFF_W'(0)};
       aw_r.len   <= 8'(BEATS - 1);
       aw_r.size  <= AXI_SIZE_32B;
@@ -360,7 +360,7 @@ module rl_l2_wt
 
   a_b_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_b_valid |-> (i_b.id == {BANK_W'(BANK), L2_MSHR_W'(0)}) && (b_due_r != '0)
+    i_b_valid |-> (i_b.id == {BANK_W'(BANK), (HOST_ID_W - BANK_W)'(0)}) && (b_due_r != '0)
                   && pending_r[b_ptr_r])
   else $error("rl_l2_wt: B for a write-through that is not outstanding");
 
