@@ -189,6 +189,11 @@ module rl_l1_fill
   assert property (@(posedge i_clk) disable iff (!i_rst_n) x1_fill && !x1_leave |=> x1_leave)
   else $error("rl_l1_fill: fill beat stalled for more than one cycle");
 
+  a_install_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_valid |-> (o_wr_install & (i_mshr_stale[o_wr_mshr] | o_wr_err | ~o_wr_sectors)) == '0)
+  else $error("rl_l1_fill: stale, failed or unwritten sector installed");
+
   a_xrsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_xrsp_valid && !o_xrsp_ready |=> i_xrsp_valid && $stable(

@@ -381,6 +381,87 @@ module rl_l1_mshr
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rep_take |-> rep_valid_r)
   else $error("rl_l1_mshr: replay taken while none is offered");
+
+  // Shadow of every entry for the fill and answer checks: the sectors
+  // invalidated since allocation, and the loads placed and replayed, kept
+  // apart from the entry's own count and merge list
+  logic  [N-1:0][N_SECTOR-1:0] inval_seen_r;
+  logic  [N-1:0][   CNT_W-1:0] placed_r;
+  list_t                       placed_load_r[N][L1_MERGE];
+  logic  [N-1:0][L1_MERGE-1:0] replayed_r;
+  logic  [L1_MERGE-1:0]        rep_match;
+  logic  [L1_MERGE-1:0]        rep_first;
+  logic  [L1_MERGE-1:0]        retire_left;
+  list_t                       rep_load;
+  logic  [L1_MSHR_W-1:0]       place_idx;
+
+  assign rep_load  = '{warp: o_rep_warp, tag: o_rep_tag, sectors: o_rep_sectors};
+  assign place_idx = i_alloc ? o_free_idx : merge_idx;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < L1_MERGE; slot++) begin
+      rep_match[slot] = (CNT_W'(slot) < placed_r[rep_idx_r]) && !replayed_r[rep_idx_r][slot]
+                        && (placed_load_r[rep_idx_r][slot] == rep_load);
+      retire_left[slot] = (CNT_W'(slot) < placed_r[i_retire_idx])
+                          && !replayed_r[i_retire_idx][slot];
+    end
+    rep_first = rep_match & ~(rep_match - 1'b1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inval_seen_r <= '0;
+      placed_r     <= '0;
+      replayed_r   <= '0;
+    end else begin
+      for (int unsigned k = 0; k < N; k++) begin
+        if (i_flash) begin
+          inval_seen_r[k] <= '1;
+        end else if (i_inval && match[k]) begin
+          inval_seen_r[k] <= inval_seen_r[k] | i_sectors;
+        end
+        if (i_merge && (merge_idx == L1_MSHR_W'(k))) begin
+          placed_r[k] <= placed_r[k] + 1'b1;
+        end
+        if (i_rep_take && (rep_idx_r == L1_MSHR_W'(k))) begin
+          replayed_r[k] <= replayed_r[k] | rep_first;
+        end
+        if (i_alloc && (o_free_idx == L1_MSHR_W'(k))) begin
+          inval_seen_r[k] <= i_flash ? '1 : '0;
+          placed_r[k]     <= CNT_W'(1);
+          replayed_r[k]   <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((i_alloc || i_merge) && (placed_r[place_idx] < CNT_W'(L1_MERGE))) begin
+      placed_load_r[place_idx][i_alloc ? '0 : SLOT_W'(placed_r[place_idx])] <= list_wdata;
+    end
+  end
+
+  // A fill installs the sectors it writes that are neither stale nor in
+  // error, and none of them may have been invalidated since allocation
+  a_fill_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill |-> (i_fill_sectors & ~i_fill_err & ~stale_r[i_fill_idx]
+                & inval_seen_r[i_fill_idx]) == '0)
+  else $error("rl_l1_mshr: fill would install a sector invalidated after allocation");
+
+  a_merge_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_merge |-> placed_r[merge_idx] < CNT_W'(L1_MERGE))
+  else $error("rl_l1_mshr: more merged loads than merge slots");
+
+  a_answer_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rep_take |-> (rep_match != '0) && (o_rep_laddr == laddr_r[rep_idx_r]))
+  else $error("rl_l1_mshr: replay of a load that was not merged or was already answered");
+
+  a_retire_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> (retire_left == '0))
+  else $error("rl_l1_mshr: entry retired with a merged load unanswered");
 `endif
 
 
