@@ -1055,7 +1055,7 @@ Some rules cannot be seen at the ports, or only loosely:
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys proofs of five units at small sizes. Each
+``make formal`` runs SymbiYosys proofs of six units at small sizes. Each
 proof is one task of a ``.sby`` file in ``dv/formal``, and each unit has a
 small harness module that instantiates it, assumes its input protocol and
 states the properties as immediate assertions. Yosys takes only immediate
@@ -1120,6 +1120,12 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - smtbmc yices
      - unbounded (k-induction, depth 8)
      - 10
+   * - ``l1_mshr``
+     - ``rl_l1_mshr`` with ``rl_l1_fill``, ``RL_FORMAL`` sizes (four MSHRs,
+       two merge slots, four sets)
+     - abc pdr
+     - unbounded
+     - 278
    * - Cover tasks (``fifo_cover``, ``arb_cover``, ``sys_gen_cover_small``,
        ``xbar_req_bank_cover``, ``l2_wt_cover``)
      - as above
@@ -1229,6 +1235,59 @@ copy, fail the order and error checks, and an AW register that never loads
 from the push fails the invariants. The cover task reaches all eight entries
 in use and the ninth acknowledgment, which reuses an entry.
 
+L1 MSHR file and fill stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness connects ``rl_l1_mshr`` and ``rl_l1_fill`` as the tile does and
+plays the rest of the pipeline. P1 fires at most one allocation, merge or
+invalidating access a cycle and only while it holds no replay. A replay is
+taken only as P1 empties, and the replay that carries an entry's last load
+retires the entry when it leaves P1, after any number of cycles. An
+allocation obeys the tile's rules: a free entry, no merge possible, no full
+usable entry, the way of the line's chain or else an unreserved way, and no
+second blocked entry. Addresses, sectors, warps and flashes are otherwise
+free. The crossbar answers every fetch with one beat per half in any order,
+marks the last, may end a fetch early with an error beat, and holds a beat
+until it is taken.
+
+The harness keeps its own shadow of every entry (line, way, the sectors
+invalidated by a flash or by an invalidating access to the line since
+allocation, and how many loads were placed and answered). The proved
+properties are:
+
+* No fill makes a sector valid that was invalidated after its entry was
+  allocated. A flash or an invalidating access in the same cycle as the fill
+  write counts as clearing the sector, because the tile applies it after the
+  fill.
+* A fill writes only an allocated entry, into the set and way of its line.
+* A replay is taken only for an entry with loads left to answer, only after
+  every beat of its fetch has been written, and names the entry's line and
+  way. An entry retires only once all of its loads have been answered, and
+  no entry takes more loads than it has merge slots.
+* One load, picked by the solver among all allocations and merges, carries
+  a tag no other load has. It is answered at most once, from its own entry,
+  with its warp, line and sectors, and its entry never retires before it has
+  been answered.
+
+Invariants that tie the shadow counts to the entries' counts and replay
+slot are stated on hierarchical references, so they are proved as well. The
+cover task reaches a fill of a stale sector, a fill drained from the holding
+buffer, the answer of a load merged into a full entry, every entry full with
+both merge slots used, the retirement of an entry that unblocks the next one
+on its line, and an early error beat. Each of four faults planted in copies
+and run once by BMC (abc bmc3, depth 20) failed the proof: a fill that
+ignores the stale bits, an allocation that ignores a flash in the same cycle,
+a store invalidation that skips sector 0, and a replay that stops one load
+early.
+
+The concurrent assertions ``a_fill_fresh``, ``a_merge_placed``,
+``a_answer_once`` and ``a_retire_answered`` at the end of ``rl_l1_mshr`` and
+``a_install_fresh`` at the end of ``rl_l1_fill`` state the same properties in
+every Verilator build. ``rl_l1_mshr`` keeps the shadow for them under
+``ifndef SYNTHESIS``: the sectors invalidated since allocation, and the loads
+placed in each entry with a replayed bit each. A replay must match a placed
+load that has not been replayed, and a retiring entry must have none left.
+
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
@@ -1239,6 +1298,12 @@ or the back-to-back delivery of a store's two beats. The write-through proof
 does not look at W data, strobes, the lookup port or the error event. The
 concurrent assertions at the end of each module are not part of these proofs,
 and the harness properties are not yet concurrent assertions in the RTL.
+
+The L1 MSHR proof shows no progress: a load is never answered twice or lost
+at retirement, but nothing bounds how long its fetch or replay takes. It
+does not look at fill or replay data, and it takes a sector as valid when the
+fill stage installs it, because the tag and valid arrays stay outside the
+harness.
 
 Coverage
 --------
