@@ -393,10 +393,8 @@ module rl_l1_mshr
   logic  [L1_MERGE-1:0]        rep_first;
   logic  [L1_MERGE-1:0]        retire_left;
   list_t                       rep_load;
-  logic  [L1_MSHR_W-1:0]       place_idx;
 
-  assign rep_load  = '{warp: o_rep_warp, tag: o_rep_tag, sectors: o_rep_sectors};
-  assign place_idx = i_alloc ? o_free_idx : merge_idx;
+  assign rep_load = '{warp: o_rep_warp, tag: o_rep_tag, sectors: o_rep_sectors};
 
   always_comb begin
     for (int unsigned slot = 0; slot < L1_MERGE; slot++) begin
@@ -436,8 +434,10 @@ module rl_l1_mshr
   end
 
   always_ff @(posedge i_clk) begin
-    if ((i_alloc || i_merge) && (placed_r[place_idx] < CNT_W'(L1_MERGE))) begin
-      placed_load_r[place_idx][i_alloc ? '0 : SLOT_W'(placed_r[place_idx])] <= list_wdata;
+    if (i_alloc) begin
+      placed_load_r[o_free_idx][0] <= list_wdata;
+    end else if (i_merge && (placed_r[merge_idx] < CNT_W'(L1_MERGE))) begin
+      placed_load_r[merge_idx][SLOT_W'(placed_r[merge_idx])] <= list_wdata;
     end
   end
 
