@@ -591,8 +591,9 @@ set. Reserved bits read as zero and ignore writes. The software register header
      - ``CNT_CTRL``
      - RW
      - 0
-     - Bit 0 ``CLEAR``: writing 1 clears every counter, reads as 0. Bit 1
-       ``FREEZE``: the counters hold while it is set
+     - Bit 0 ``CLEAR``: writing 1 clears every counter and
+       ``RELEASE_WAIT_MAX``, reads as 0. Bit 1 ``FREEZE``: the counters and
+       ``RELEASE_WAIT_MAX`` hold while it is set
    * - 0x100 to 0x164
      - Counters
      - RO
@@ -602,7 +603,8 @@ set. Reserved bits read as zero and ignore writes. The software register header
      - ``RELEASE_WAIT_MAX``
      - RO
      - 0
-     - Bits 15 to 0: longest release wait reported by a scope engine, in cycles
+     - Bits 15 to 0: longest release wait reported by a scope engine, in
+       cycles (see Counters)
 
 Host window registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -679,7 +681,7 @@ Counters
      - Counts
    * - 0x100
      - ``CYCLES``
-     - Clock cycles out of reset
+     - Clock cycles out of reset, the first one included
    * - 0x108 + 8n
      - ``CU_BEATS`` n
      - Response beats on CU port n (cycles with ``o_cu_rsp_valid[n]`` high)
@@ -702,11 +704,35 @@ word between the two reads returns 0xFFFFFFF0 and then 1, never 2.
 
 An event presented in cycle n is counted at the end of cycle n+1, so a read
 whose setup cycle is n+2 or later includes it. ``RELEASE_WAIT_MAX`` takes a
-reported wait one cycle later than a counter takes an event. A ``CNT_CTRL`` write acts from the events of its own
-last access cycle on. The ``FREEZE`` value written applies to those events and
-later ones. With ``CLEAR``, every counter and ``RELEASE_WAIT_MAX`` are 0 at the
-end of the following cycle, the events of the last access cycle are lost, and
-later events are counted.
+release wait one cycle later than a counter takes an event: a wait reported in
+cycle n is taken at the end of cycle n+2, and a read whose setup cycle is n+3
+or later includes it.
+
+``CYCLES`` counts one event in every cycle out of reset, the first one
+included. We number those cycles from 0, where cycle 0 is the cycle that ends
+with the first rising edge that samples ``i_rst_n`` high. With no ``CNT_CTRL``
+write since reset, a read of ``CYCLES`` whose setup cycle is cycle s returns
+s-1 (the events of cycles 0 to s-2), and a read whose setup cycle is cycle 0
+or 1 returns 0. Put another way, the read returns one less than the number of
+rising edges that sampled ``i_rst_n`` high before its setup cycle began. For
+example, when edge 9 samples ``i_rst_n`` low and edge 10 and every later edge
+sample it high, cycle 0 ends at edge 10, and a read whose setup cycle ends at
+edge 110 (cycle 100) returns 99. Every reset starts the count again from 0.
+
+A ``CNT_CTRL`` write acts from the events of its own last access cycle on. The
+``FREEZE`` value written applies to those events and later ones, and to
+release waits in the same way. While ``FREEZE`` applies, ``RELEASE_WAIT_MAX``
+holds and the waits reported meanwhile are dropped, so they are not taken when
+``FREEZE`` is cleared again. For example, a write that sets ``FREEZE`` and
+whose last access cycle is cycle a drops every wait reported in cycle a or
+later, and still takes a wait reported in cycle a-1 (at the end of cycle a+1).
+A write that clears ``FREEZE`` in its last access cycle b takes the waits
+reported in cycle b and later. With ``CLEAR``, every counter and
+``RELEASE_WAIT_MAX`` are 0 at the end of the following cycle, the events of
+the last access cycle are lost, and later events are counted. Because a wait
+is taken a cycle after an event would be, the waits reported in the last
+access cycle and in the cycle before it are lost, and those reported from the
+next cycle on are taken.
 
 Performance
 -----------
