@@ -1314,8 +1314,6 @@ row easy to spot.
        its scope engine, and every tile is built with it
    * - Default arm of the system-acquire state machine (``rl_scope``)
      - The state register is reset and only loaded with its three states
-   * - ``is_dram_port_of`` in ``rl_pkg``
-     - No RTL calls it
    * - The ``if`` arm of the pseudo-LRU pick (``rl_l1_core``)
      - Verilator 5.052 places the counter of an ``if`` arm that ends in
        ``return`` after the return, so it reads zero. The arm is taken, because

@@ -332,10 +332,6 @@ package rl_pkg;
   function automatic logic [1:0] beats_of(input logic [N_SECTOR-1:0] sectors);
     return 2'(|sectors[1:0]) + 2'(|sectors[3:2]);
   endfunction
-
-  function automatic logic is_dram_port_of(input logic [BANK_W-1:0] bank);
-    return bank[1];
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
