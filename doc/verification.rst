@@ -905,7 +905,7 @@ runs with
      - 8
    * - ``csr``
      - ``tb_csr``
-     - 13
+     - 15
 
 Planted faults
 --------------

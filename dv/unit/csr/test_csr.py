@@ -62,6 +62,8 @@ class Harness:
         self.status_rate = 0.0
         self.next_errors = None
         self.counting = True
+        # Set when a test drives the release wait inputs itself
+        self.own_release = False
 
         # Our own tallies of what was driven
         self.tally = [0] * N_COUNTER
@@ -143,13 +145,14 @@ class Harness:
             dut.dram_w_beat.value = pack(dram_w, 1)
             dut.atomic_done.value = pack(atomic, 1)
 
-            valid = [int(self.counting and rng.random() < self.release_rate) for _ in range(N_CU)]
-            waits = [rng.getrandbits(rng.choice((4, 8, 16))) for _ in range(N_CU)]
-            for cu_valid, wait in zip(valid, waits):
-                if cu_valid:
-                    self.release_seen = max(self.release_seen, wait)
-            dut.release_valid.value = pack(valid, 1)
-            dut.release_wait.value = pack(waits, 16)
+            if not self.own_release:
+                valid = [int(self.counting and rng.random() < self.release_rate) for _ in range(N_CU)]
+                waits = [rng.getrandbits(rng.choice((4, 8, 16))) for _ in range(N_CU)]
+                for cu_valid, wait in zip(valid, waits):
+                    if cu_valid:
+                        self.release_seen = max(self.release_seen, wait)
+                dut.release_valid.value = pack(valid, 1)
+                dut.release_wait.value = pack(waits, 16)
 
             if self.status_rate and rng.random() < self.status_rate:
                 dut.generation.value = rng.getrandbits(4)
@@ -736,6 +739,180 @@ async def test_counters_measured(dut):
     await harness.cycles(harness.rng.randrange(10, 500))
     second = await harness.read(counter_offset(CNT_CYCLES))
     assert second - first == harness.setup_edges[-1] - harness.setup_edges[0]
+    harness.finish()
+
+
+def present_waits(dut, reports):
+    """Drive one cycle of release wait reports, a list of (CU, wait)."""
+    valid = [0] * N_CU
+    waits = [0] * N_CU
+    for cu, wait in reports:
+        valid[cu] = 1
+        waits[cu] = wait
+    dut.release_valid.value = pack(valid, 1)
+    dut.release_wait.value = pack(waits, 16)
+
+
+async def ctrl_write_with_waits(harness, value, before, during, after):
+    """One CNT_CTRL write driven here, with release waits reported in the cycle
+    before its last access cycle, in that cycle and in the cycle after it."""
+    dut = harness.dut
+    await RisingEdge(dut.clk)
+    present_waits(dut, [])
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 1
+    dut.apb_paddr.value = offset("CNT_CTRL")
+    dut.apb_pwdata.value = value
+    dut.apb_pstrb.value = 0xF
+    present_waits(dut, before)
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    present_waits(dut, during)
+    await FallingEdge(dut.clk)
+    assert int(dut.apb_pready.value), "CNT_CTRL write took more than one access cycle"
+    assert not int(dut.apb_pslverr.value)
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    present_waits(dut, after)
+    await RisingEdge(dut.clk)
+    present_waits(dut, [])
+    await harness.cycles(4)
+
+
+async def waits_for(harness, cycles, reports):
+    """Report the same waits in each of a number of cycles, then nothing."""
+    for _ in range(cycles):
+        await RisingEdge(harness.dut.clk)
+        present_waits(harness.dut, reports)
+    await RisingEdge(harness.dut.clk)
+    present_waits(harness.dut, [])
+    await harness.cycles(4)
+
+
+@cocotb.test()
+async def test_freeze_holds_release_wait(dut):
+    """FREEZE holds RELEASE_WAIT_MAX like the counters: waits reported from the
+    last access cycle of the write that sets it are dropped, those of the cycle
+    before are still taken, and dropped waits are not taken when FREEZE clears.
+    Expected values follow the Counters rules of the interface specification."""
+    harness = await setup(dut, 14)
+    harness.own_release = True
+    wait_max = offset("RELEASE_WAIT_MAX")
+    await harness.write(offset("CNT_CTRL"), CTRL_CLEAR)
+    await harness.cycles(4)
+    assert await harness.read(wait_max) == 0
+
+    # Running: a wait is taken
+    await waits_for(harness, 1, [(1, 100)])
+    assert await harness.read(wait_max) == 100
+
+    # Setting FREEZE: the cycle before counts, its own last access cycle does not
+    await ctrl_write_with_waits(harness, CTRL_FREEZE, [(0, 300)], [(2, 5000)], [(3, 6000)])
+    assert await harness.read(wait_max) == 300
+    assert await harness.read(offset("CNT_CTRL")) == CTRL_FREEZE
+
+    # Frozen: larger waits on every tile for a while change nothing, nor do the counters
+    cycles_frozen = await harness.read_counter(CNT_CYCLES)
+    await waits_for(harness, 40, [(cu, 0xFFFF - cu) for cu in range(N_CU)])
+    assert await harness.read(wait_max) == 300
+    assert await harness.read_counter(CNT_CYCLES) == cycles_frozen
+
+    # Clearing FREEZE: the cycle before is still frozen, its own last access cycle counts
+    await ctrl_write_with_waits(harness, 0, [(3, 7000)], [(1, 400)], [])
+    assert await harness.read(wait_max) == 400
+    assert await harness.read_counter(CNT_CYCLES) > cycles_frozen
+
+    # Running again: the maximum grows only with larger waits
+    await waits_for(harness, 3, [(2, 200)])
+    assert await harness.read(wait_max) == 400
+    await waits_for(harness, 1, [(0, 450), (3, 449)])
+    assert await harness.read(wait_max) == 450
+
+    # FREEZE and CLEAR together: zero, and it stays zero while frozen
+    await ctrl_write_with_waits(harness, CTRL_FREEZE | CTRL_CLEAR, [(0, 900)], [(1, 950)], [(2, 990)])
+    assert await harness.read(wait_max) == 0
+    await waits_for(harness, 10, [(3, 1234)])
+    assert await harness.read(wait_max) == 0
+
+    # CLEAR alone loses the waits of its last access cycle and the one before,
+    # and takes the one after
+    await harness.write(offset("CNT_CTRL"), 0)
+    await waits_for(harness, 1, [(1, 600)])
+    assert await harness.read(wait_max) == 600
+    await ctrl_write_with_waits(harness, CTRL_CLEAR, [(0, 800)], [(2, 850)], [(3, 50)])
+    assert await harness.read(wait_max) == 50
+    harness.finish()
+
+
+async def read_cycles_at(dut, settle):
+    """One CYCLES low-word read driven here, whose setup cycle begins after
+    settle more rising edges. Returns PRDATA."""
+    for _ in range(settle):
+        await RisingEdge(dut.clk)
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    dut.apb_paddr.value = counter_offset(CNT_CYCLES)
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    await FallingEdge(dut.clk)
+    assert int(dut.apb_pready.value), "CYCLES read took more than one access cycle"
+    assert not int(dut.apb_pslverr.value)
+    value = dut.apb_prdata.value.to_unsigned()
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    return value
+
+
+async def count_high_edges(dut, counts):
+    """Rising edges that sampled rst_n high since it was last sampled low."""
+    while True:
+        await FallingEdge(dut.clk)
+        level = int(dut.rst_n.value)
+        await RisingEdge(dut.clk)
+        counts[0] = counts[0] + 1 if level else 0
+
+
+@cocotb.test()
+async def test_cycles_from_reset(dut):
+    """The first cycle out of reset counts in CYCLES. A read whose setup cycle
+    begins after k rising edges that sampled rst_n high returns k - 1 (0 when
+    k is 0), as the Counters section of the interface specification states."""
+    harness = await setup(dut, 15)
+    rng = harness.rng
+    high_edges = [0]
+    cocotb.start_soon(count_high_edges(dut, high_edges))
+
+    settles = [0, 1, 2, 3, rng.randrange(4, 40), rng.randrange(100, 400)]
+    for settle in settles:
+        # Reset of a few cycles, released just after an edge
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for _ in range(rng.randrange(1, 6)):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+        first = await read_cycles_at(dut, settle)
+        assert first == max(settle - 1, 0), (
+            f"CYCLES read {first} with its setup cycle after {settle} edges out of reset")
+
+        # A second read later on, against the edges counted independently
+        gap = rng.randrange(0, 30)
+        for _ in range(gap):
+            await RisingEdge(dut.clk)
+        # Counted mid-cycle, so the setup cycle begins one edge later
+        await FallingEdge(dut.clk)
+        edges = high_edges[0] + 1
+        second = await read_cycles_at(dut, 1)
+        assert edges == settle + 3 + gap, f"{edges} edges out of reset, the test drove {settle + 3 + gap}"
+        assert second == edges - 1, f"CYCLES read {second} with its setup cycle after {edges} edges out of reset"
+
+    assert await harness.read(counter_offset(CNT_CYCLES, high=True)) == 0
     harness.finish()
 
 

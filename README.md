@@ -138,9 +138,6 @@ Synthesis figures are before placement, with no wire delay.
 - System-scope IRIW with a host observer forbids the non-sequential outcome
   only when both locations are in one bank, because write-throughs of
   different banks are not ordered with each other.
-- The counters' `FREEZE` is not specified for `RELEASE_WAIT_MAX`, and whether
-  the first cycle out of reset counts in `CYCLES` is not specified; the
-  register tests do not check either.
 - Planted faults 19 and 20 are waived (reasons in `dv/mutants/waivers.tsv`).
   Faults 33 and 35 are proved equivalent (`dv/mutants/equivalent.tsv`,
   `dv/mutants/prove.py`); 35 with eqy, 33 with the Yosys `equiv_make` and
