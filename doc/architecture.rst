@@ -8,9 +8,9 @@ also holds the CU's scope engine (``rl_scope``). The four tiles reach four L2 ba
 pipeline (``rl_l2_pipe``), its miss handling (``rl_l2_mshr``) and its atomic
 ALU (``rl_l2_atom``). Banks 0 and 1 share DRAM port 0 through one
 ``rl_mem_mux``, and banks 2 and 3 share DRAM port 1. The system-scope unit
-(``rl_sys``) shares the host port among the four banks, keeps the window
-generation that system-scope acquires advance, and starts the banks' scrubber
-sweeps.
+(``rl_sys``) shares the host port among the four banks through a four-source
+``rl_mem_mux``, keeps the window generation that system-scope acquires
+advance, and starts the banks' scrubber sweeps.
 
 ::
 

@@ -194,6 +194,36 @@ bank at the head of that queue until WLAST. R and B are registered from the
 port and sent to the bank named by ID bit 5, which is ``BANK[0]``. Every
 channel moves one beat a cycle when nothing stalls.
 
+The same module shares the host port among all four banks inside ``rl_sys``.
+It has two parameters, the number of sources ``N_SOURCE`` (a power of two,
+two or more) and the port's ID width ``ID_W``, and it takes the source index
+from the top bits of the port's ID. The defaults (two sources, the 6-bit DRAM
+IDs) give the DRAM port, where the index is bit 5. The host port uses four
+sources and the 7-bit host IDs, where the index is bits 6 and 5, which is
+``BANK[1:0]``.
+
+.. list-table:: Instances of ``rl_mem_mux``
+   :header-rows: 1
+
+   * - Instance
+     - ``N_SOURCE``
+     - ``ID_W``
+     - Source index
+   * - ``g_dram[0..1].u_mux`` (DRAM ports)
+     - 2
+     - 6
+     - ID bit 5
+   * - ``u_sys.u_host`` (host port)
+     - 4
+     - 7
+     - ID bits 6 and 5
+
+Besides the AXI rules on its port, the module checks the same rules on what
+each source presents, that a source's AR and AW IDs carry its own index in
+the bits from the index up (so a DRAM ID fits the 6-bit port), one grant per
+channel, that W beats follow the AW order without interleaving bursts, and
+that its readies and valids are low in reset.
+
 Timing and throughput
 ---------------------
 

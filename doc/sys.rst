@@ -12,10 +12,12 @@ system scope) and of the architecture description (System scope and host
 window).
 
 The unit has three parts. ``rl_sys_gen`` holds the generation, the advance
-handshake, the reuse bookkeeping and the sweep control. ``rl_sys_host`` holds
-the host port arbitration and routing. ``rl_sys`` itself registers the window
-registers, computes the idle report and merges the write-through errors.
-Everything it sends to the banks comes from flops.
+handshake, the reuse bookkeeping and the sweep control. The host port
+arbitration and routing is ``rl_mem_mux``, the multiplexer that also puts each
+pair of banks onto a DRAM port, here with four sources and the 7-bit host IDs
+(see the L2 miss handling note, DRAM port multiplexer). ``rl_sys`` itself
+registers the window registers, computes the idle report and merges the
+write-through errors. Everything it sends to the banks comes from flops.
 
 Generation advances
 -------------------
@@ -250,7 +252,7 @@ Ports
      - Cycles of hold before a low busy is trusted
    * - ``ORDER_DEPTH``
      - 4
-     - AW grants whose W bursts have not all passed
+     - AW grants whose W bursts have not all passed (in ``rl_mem_mux``)
 
 Assertions
 ----------
@@ -259,13 +261,13 @@ Assertions
 value is never marked retired, that covered values are clean and clean values
 retired, that a done goes only to a requesting tile, that requests are held
 until their done, and that sweep done pulses come once per bank and only while
-a sweep runs. ``rl_sys_host`` checks the AXI rules on the host port (valid
-held, payload stable), the same rules on what the banks present and on what
-it offers them, that a bank's AR and AW IDs name the bank, one grant a
-channel, that W follows the AW order without interleaving, and that readies
-and valids are low in reset. ``rl_sys`` checks the idle report against the
-hold, the window freeze while enabled, that the enable only changes under a
-hold, and the single write-through error a cycle.
+a sweep runs. The host port's ``rl_mem_mux`` checks the AXI rules on the
+host port (valid held, payload stable), the same rules on what the banks
+present and on what it offers them, that a bank's AR and AW IDs name the
+bank, one grant a channel, that W follows the AW order without interleaving,
+and that readies and valids are low in reset. ``rl_sys`` checks the idle
+report against the hold, the window freeze while enabled, that the enable
+only changes under a hold, and the single write-through error a cycle.
 
 Verification
 ------------

@@ -919,10 +919,11 @@ plants each row in a copy of the repository and runs its test there. A row is
 killed only when the test fails on a check or on the testbench's cycle
 watchdog. A build error or a wall-clock time-out is no kill.
 
-The table has 38 rows: 30 from the first draw over the common blocks, the
-crossbar, the L1 tile and the L2 bank and MSHR files, and eight more over the
-scope engine (three), the atomic ALU (three) and the register block (two).
-Of these, 34 are killed, two are waived (19 and 20) and two are proved
+The table has 38 rows: 29 from the first draw over the common blocks, the
+crossbar, the L1 tile and the L2 bank and MSHR files, eight more over the
+scope engine (three), the atomic ALU (three) and the register block (two),
+and one over the system-scope unit. Rows 30 and 39 left the table with their
+lines. Of these, 34 are killed, two are waived (19 and 20) and two are proved
 equivalent to the design (33 and 35, by ``dv/mutants/prove.py`` with eqy or
 the Yosys equivalence passes). The table allows at most two waivers. The
 reasons and the proofs are in the folder's README.

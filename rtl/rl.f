@@ -34,6 +34,5 @@ rtl/l2/rl_mem_mux.sv
 rtl/csr/rl_csr_counter.sv
 rtl/csr/rl_csr.sv
 rtl/sys/rl_sys_gen.sv
-rtl/sys/rl_sys_host.sv
 rtl/sys/rl_sys.sv
 rtl/rl_top.sv

@@ -359,7 +359,10 @@ module rl_top
     axi_r_t  m_r;
     axi_b_t  m_b;
 
-    rl_mem_mux u_mux (
+    rl_mem_mux #(
+      .N_SOURCE(N_BANK / N_DRAM),
+      .ID_W    (DRAM_ID_W)
+    ) u_mux (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_ar_valid (bank_ar_valid[2*port+:2]),

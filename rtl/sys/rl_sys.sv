@@ -1,6 +1,6 @@
 // System-scope unit: the host window registers toward the banks, the window
 // generation with its advance handshake and sweeps (rl_sys_gen), and the host
-// manager port shared by the four banks (rl_sys_host). Everything toward the
+// manager port shared by the four banks (rl_mem_mux). Everything toward the
 // banks is registered once. A held WIN_CTRL write is let go only after the
 // hold has had time to reach every bank and the banks report no window
 // traffic.
@@ -218,39 +218,42 @@ module rl_sys
   assign o_err       = err_r;
 
   // Host port
-  rl_sys_host u_host (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_bank_ar_valid(i_bank_ar_valid),
-      .i_bank_ar      (i_bank_ar),
-      .o_bank_ar_ready(o_bank_ar_ready),
-      .o_bank_r_valid (o_bank_r_valid),
-      .o_bank_r       (o_bank_r),
-      .i_bank_r_ready (i_bank_r_ready),
-      .i_bank_aw_valid(i_bank_aw_valid),
-      .i_bank_aw      (i_bank_aw),
-      .o_bank_aw_ready(o_bank_aw_ready),
-      .i_bank_w_valid (i_bank_w_valid),
-      .i_bank_w       (i_bank_w),
-      .o_bank_w_ready (o_bank_w_ready),
-      .o_bank_b_valid (o_bank_b_valid),
-      .o_bank_b       (o_bank_b),
-      .i_bank_b_ready (i_bank_b_ready),
-      .o_host_ar_valid(o_host_ar_valid),
-      .o_host_ar      (o_host_ar),
-      .i_host_ar_ready(i_host_ar_ready),
-      .i_host_r_valid (i_host_r_valid),
-      .i_host_r       (i_host_r),
-      .o_host_r_ready (o_host_r_ready),
-      .o_host_aw_valid(o_host_aw_valid),
-      .o_host_aw      (o_host_aw),
-      .i_host_aw_ready(i_host_aw_ready),
-      .o_host_w_valid (o_host_w_valid),
-      .o_host_w       (o_host_w),
-      .i_host_w_ready (i_host_w_ready),
-      .i_host_b_valid (i_host_b_valid),
-      .i_host_b       (i_host_b),
-      .o_host_b_ready (o_host_b_ready)
+  rl_mem_mux #(
+      .N_SOURCE(N_BANK),
+      .ID_W    (HOST_ID_W)
+  ) u_host (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ar_valid  (i_bank_ar_valid),
+      .i_ar        (i_bank_ar),
+      .o_ar_ready  (o_bank_ar_ready),
+      .o_r_valid   (o_bank_r_valid),
+      .o_r         (o_bank_r),
+      .i_r_ready   (i_bank_r_ready),
+      .i_aw_valid  (i_bank_aw_valid),
+      .i_aw        (i_bank_aw),
+      .o_aw_ready  (o_bank_aw_ready),
+      .i_w_valid   (i_bank_w_valid),
+      .i_w         (i_bank_w),
+      .o_w_ready   (o_bank_w_ready),
+      .o_b_valid   (o_bank_b_valid),
+      .o_b         (o_bank_b),
+      .i_b_ready   (i_bank_b_ready),
+      .o_m_ar_valid(o_host_ar_valid),
+      .o_m_ar      (o_host_ar),
+      .i_m_ar_ready(i_host_ar_ready),
+      .i_m_r_valid (i_host_r_valid),
+      .i_m_r       (i_host_r),
+      .o_m_r_ready (o_host_r_ready),
+      .o_m_aw_valid(o_host_aw_valid),
+      .o_m_aw      (o_host_aw),
+      .i_m_aw_ready(i_host_aw_ready),
+      .o_m_w_valid (o_host_w_valid),
+      .o_m_w       (o_host_w),
+      .i_m_w_ready (i_host_w_ready),
+      .i_m_b_valid (i_host_b_valid),
+      .i_m_b       (i_host_b),
+      .o_m_b_ready (o_host_b_ready)
   );
 
 `ifndef SYNTHESIS

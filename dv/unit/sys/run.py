@@ -13,8 +13,8 @@ UNIT = Unit(
     sources=[
         "rtl/rl_pkg.sv",
         "rtl/common/*.sv",
+        "rtl/l2/rl_mem_mux.sv",
         "rtl/sys/rl_sys_gen.sv",
-        "rtl/sys/rl_sys_host.sv",
         "rtl/sys/rl_sys.sv",
         "dv/unit/sys/tb_sys.sv",
     ],

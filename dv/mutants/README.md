@@ -38,7 +38,11 @@ python3 dv/mutants/draw.py --seed rillet --count 2 --control 1 \
 
 This gave rows 39 (control) and 40. Row 30 has left the table, because its
 line (the MSHR fill storage's per-sector write mask) is gone: the fill storage
-became one RAM per sector column, each with its own write enable.
+became one RAM per sector column, each with its own write enable. Row 39 (the
+host port's W valid register) has left the table as well, because its file is
+gone: the host port now goes through `rl_mem_mux` with four sources, and
+`rl_sys_host.sv` was removed. The multiplexer's own rows (4, 5 and 10) stay
+with their lines.
 
 ## Results
 
@@ -46,7 +50,7 @@ became one RAM per sector column, each with its own write enable.
 | --- | --- | --- | --- |
 | 1 to 29 | 27 | 0 | 2 (19, 20) |
 | 31 to 38 | 6 | 2 (33, 35) | 0 |
-| 39 and 40 | 2 | 0 | 0 |
+| 40 | 1 | 0 | 0 |
 
 Three of the new rows survived their first test. Row 38 (the interrupt
 register set in reset) is killed by `test_irq_low_in_reset`, which was added
