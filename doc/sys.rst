@@ -323,4 +323,9 @@ Twelve planted faults applied to a copy of the unit (settle time ignored,
 held bits ignored, unclean values covered, no answer delay, done cycle taken
 as a request, sweep ended by one bank, W from the wrong bank, R routed by the
 wrong bits, short hold count, busy ignored, wrong error source, BREADY
-ignoring the bank) were each caught by the test named for them.
+ignoring the bank) were each caught by the test named for them. The three
+host port faults were applied again to ``rl_mem_mux`` once it took over the
+host port: W beats taken from the bank the AW arbiter picks instead of the
+head of the AW order, R routed by ID bits 5 and 4, and BREADY from any bank's
+ready. ``test_host_writes`` caught the first and the third (the latter
+through the B stability assertion), and ``test_host_reads`` the second.
