@@ -905,7 +905,7 @@ runs with
      - 8
    * - ``csr``
      - ``tb_csr``
-     - 13
+     - 15
 
 Planted faults
 --------------
@@ -919,10 +919,11 @@ plants each row in a copy of the repository and runs its test there. A row is
 killed only when the test fails on a check or on the testbench's cycle
 watchdog. A build error or a wall-clock time-out is no kill.
 
-The table has 38 rows: 30 from the first draw over the common blocks, the
-crossbar, the L1 tile and the L2 bank and MSHR files, and eight more over the
-scope engine (three), the atomic ALU (three) and the register block (two).
-Of these, 34 are killed, two are waived (19 and 20) and two are proved
+The table has 38 rows: 29 from the first draw over the common blocks, the
+crossbar, the L1 tile and the L2 bank and MSHR files, eight more over the
+scope engine (three), the atomic ALU (three) and the register block (two),
+and one over the system-scope unit. Rows 30 and 39 left the table with their
+lines. Of these, 34 are killed, two are waived (19 and 20) and two are proved
 equivalent to the design (33 and 35, by ``dv/mutants/prove.py`` with eqy or
 the Yosys equivalence passes). The table allows at most two waivers. The
 reasons and the proofs are in the folder's README.
@@ -1314,8 +1315,6 @@ row easy to spot.
        its scope engine, and every tile is built with it
    * - Default arm of the system-acquire state machine (``rl_scope``)
      - The state register is reset and only loaded with its three states
-   * - ``is_dram_port_of`` in ``rl_pkg``
-     - No RTL calls it
    * - The ``if`` arm of the pseudo-LRU pick (``rl_l1_core``)
      - Verilator 5.052 places the counter of an ``if`` arm that ends in
        ``return`` after the return, so it reads zero. The arm is taken, because
