@@ -12,6 +12,34 @@ as one fill. Two banks share each DRAM port through ``rl_mem_mux``. Window
 stores and atomics leave the bank through its write-through unit
 (``rl_l2_wt``), described at the end.
 
+``rl_l2_mshr`` only joins four blocks and merges their error events into one
+stream.
+
+.. list-table:: Blocks of the MSHR file
+   :header-rows: 1
+
+   * - Module
+     - Contains
+   * - ``rl_l2_mshr_table``
+     - The 32 entries (line address, way, window bit, generation, burst and
+       fill state), the lookup, the free entry and every state change
+   * - ``rl_l2_mshr_read``
+     - The AR arbiters and registers of the DRAM and host ports, the host R
+       queue, and the steering of each R beat to its MSHR and sector
+   * - ``rl_l2_mshr_fill``
+     - Fill storage, the read-out arbiter and the fill output register
+   * - ``rl_l2_wb``
+     - The write-back buffer
+
+Only the table holds MSHR state. The read side and fill storage see each
+entry through the table's per-entry outputs, and they report what happened to
+an entry on ports: an AR taken on either port (load strobe, one-hot grant,
+first and last sector), an R beat (one-hot MSHR, RLAST, error), and a fill
+picked, abandoned or accepted. Each entry applies these in its own update.
+The table raises the AR and read-out requests, so allocation, release and the
+AR IDs can be followed at the ports of the three blocks. The types they share
+are in ``rl_l2_mshr_pkg``.
+
 MSHRs
 -----
 

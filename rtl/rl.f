@@ -20,7 +20,11 @@ rtl/l2/rl_l2_pipe_pkg.sv
 rtl/l2/rl_l2_atom_int.sv
 rtl/l2/rl_l2_atom_fadd.sv
 rtl/l2/rl_l2_atom.sv
+rtl/l2/rl_l2_mshr_pkg.sv
 rtl/l2/rl_l2_wb.sv
+rtl/l2/rl_l2_mshr_table.sv
+rtl/l2/rl_l2_mshr_read.sv
+rtl/l2/rl_l2_mshr_fill.sv
 rtl/l2/rl_l2_mshr.sv
 rtl/l2/rl_l2_pipe_input.sv
 rtl/l2/rl_l2_pipe_replay.sv

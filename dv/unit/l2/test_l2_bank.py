@@ -490,7 +490,7 @@ class Bench:
                 if atom.i_valid.value == 1 and atom.i_forward.value == 1:
                     self.forwards[index] += 1
                 if self.r_first is not None and self.count_lines:
-                    self.lines_in_flight[index] += bin(mshrs[index].valid.value.to_unsigned()).count("1")
+                    self.lines_in_flight[index] += bin(mshrs[index].u_table.valid.value.to_unsigned()).count("1")
                 if pipes[index].o_alloc_valid.value == 1:
                     alloc = pipes[index].o_alloc.value.to_unsigned()
                     if (alloc >> ALLOC_SECTORS_LSB) & 0xF == 0:

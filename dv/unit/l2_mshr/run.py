@@ -13,7 +13,11 @@ UNIT = Unit(
     sources=[
         "rtl/rl_pkg.sv",
         "rtl/common/*.sv",
+        "rtl/l2/rl_l2_mshr_pkg.sv",
         "rtl/l2/rl_l2_wb.sv",
+        "rtl/l2/rl_l2_mshr_table.sv",
+        "rtl/l2/rl_l2_mshr_read.sv",
+        "rtl/l2/rl_l2_mshr_fill.sv",
         "rtl/l2/rl_l2_mshr.sv",
         "rtl/l2/rl_mem_mux.sv",
         "dv/unit/l2_mshr/tb_l2_mshr.sv",
