@@ -13,7 +13,7 @@ prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_l2_mshr rl_pkg.sv rl_fifo.sv rl_arb_rr_age.sv rl_ram_1r1w.sv rl_l2_wb.sv rl_l2_mshr.sv rl_fv_l2_mshr.sv
+read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_l2_mshr rl_pkg.sv rl_fifo.sv rl_arb_rr_age.sv rl_ram_1r1w.sv rl_l2_mshr_pkg.sv rl_l2_wb.sv rl_l2_mshr_table.sv rl_l2_mshr_read.sv rl_l2_mshr_fill.sv rl_l2_mshr.sv rl_fv_l2_mshr.sv
 prep -top rl_fv_l2_mshr
 memory_map
 opt_clean
@@ -23,6 +23,10 @@ opt_clean
 ../../rtl/common/rl_fifo.sv
 ../../rtl/common/rl_arb_rr_age.sv
 ../../rtl/common/rl_ram_1r1w.sv
+../../rtl/l2/rl_l2_mshr_pkg.sv
 ../../rtl/l2/rl_l2_wb.sv
+../../rtl/l2/rl_l2_mshr_table.sv
+../../rtl/l2/rl_l2_mshr_read.sv
+../../rtl/l2/rl_l2_mshr_fill.sv
 ../../rtl/l2/rl_l2_mshr.sv
 rl_fv_l2_mshr.sv

@@ -340,6 +340,93 @@ module rl_l2_mshr
   a_err_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_err_valid))
   else $error("rl_l2_mshr: unknown error event");
+
+  // Shadow of every MSHR for the lifecycle checks: alive from allocation to
+  // its fill done, whether its fill was taken, and the bursts of its read ID
+  // that the port has accepted and not yet closed with RLAST
+  localparam int unsigned OPEN_W = 2;
+
+  logic                                 shadow_alloc;
+  logic                                 shadow_fill;
+  logic                                 shadow_ar;
+  logic                                 shadow_host_ar;
+  logic                                 shadow_r_last;
+  logic                                 shadow_host_r_last;
+  logic [L2_MSHR_W-1:0]                 shadow_ar_idx;
+  logic [L2_MSHR_W-1:0]                 shadow_host_ar_idx;
+  logic [ L2_MSHRS-1:0]                 alive_r;
+  logic [ L2_MSHRS-1:0]                 filled_r;
+  logic [ L2_MSHRS-1:0][    OPEN_W-1:0] dram_open_r;
+  logic [ L2_MSHRS-1:0][    OPEN_W-1:0] host_open_r;
+
+  assign shadow_alloc       = i_alloc_valid && (i_alloc.sectors != '0);
+  assign shadow_fill        = o_fill_valid && i_fill_ready;
+  assign shadow_ar          = o_ar_valid && i_ar_ready;
+  assign shadow_host_ar     = o_host_ar_valid && i_host_ar_ready;
+  assign shadow_r_last      = i_r_valid && o_r_ready && i_r.last;
+  assign shadow_host_r_last = i_host_r_valid && o_host_r_ready && i_host_r.last;
+  assign shadow_ar_idx      = o_ar.id[L2_MSHR_W-1:0];
+  assign shadow_host_ar_idx = o_host_ar.id[L2_MSHR_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alive_r     <= '0;
+      filled_r    <= '0;
+      dram_open_r <= '0;
+      host_open_r <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < L2_MSHRS; entry++) begin
+        dram_open_r[entry] <= dram_open_r[entry]
+            + OPEN_W'(shadow_ar && (shadow_ar_idx == L2_MSHR_W'(entry)))
+            - OPEN_W'(shadow_r_last && (i_r.id[L2_MSHR_W-1:0] == L2_MSHR_W'(entry)));
+        host_open_r[entry] <= host_open_r[entry]
+            + OPEN_W'(shadow_host_ar && (shadow_host_ar_idx == L2_MSHR_W'(entry)))
+            - OPEN_W'(shadow_host_r_last && (i_host_r.id[L2_MSHR_W-1:0] == L2_MSHR_W'(entry)));
+        if (shadow_fill && (o_fill.mshr == L2_MSHR_W'(entry))) begin
+          filled_r[entry] <= 1'b1;
+        end
+        if (i_fill_done_valid && (i_fill_done_idx == L2_MSHR_W'(entry))) begin
+          alive_r[entry] <= 1'b0;
+        end
+        if (shadow_alloc && (o_mshr_free_idx == L2_MSHR_W'(entry))) begin
+          alive_r[entry]  <= 1'b1;
+          filled_r[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A new allocation takes an entry that is free and whose read ID has
+  // nothing in flight, so IDs in flight belong to one allocation each
+  a_alloc_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shadow_alloc |-> !alive_r[o_mshr_free_idx] && (dram_open_r[o_mshr_free_idx] == '0)
+                     && (host_open_r[o_mshr_free_idx] == '0))
+  else $error("rl_l2_mshr: allocation of an entry that is live or has reads in flight");
+
+  a_ar_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shadow_ar |-> alive_r[shadow_ar_idx] && !filled_r[shadow_ar_idx]
+                  && (dram_open_r[shadow_ar_idx] < OPEN_W'(2)))
+  else $error("rl_l2_mshr: DRAM read for an entry that is not waiting for data");
+
+  a_host_ar_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shadow_host_ar |-> alive_r[shadow_host_ar_idx] && !filled_r[shadow_host_ar_idx]
+                       && (host_open_r[shadow_host_ar_idx] < OPEN_W'(2)))
+  else $error("rl_l2_mshr: host read for an entry that is not waiting for data");
+
+  // One fill per allocation, after every burst of its entry has returned
+  a_fill_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shadow_fill |-> alive_r[o_fill.mshr] && !filled_r[o_fill.mshr]
+                    && (dram_open_r[o_fill.mshr] == '0) && (host_open_r[o_fill.mshr] == '0))
+  else $error("rl_l2_mshr: second fill, or a fill before its data returned");
+
+  a_free_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    live_r && !(&alive_r) |-> o_mshr_free)
+  else $error("rl_l2_mshr: a freed entry is not offered for allocation");
 `endif
 
 

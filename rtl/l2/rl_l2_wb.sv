@@ -342,6 +342,58 @@ module rl_l2_wb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_data_valid && issue_full) && !(aw_fire && order_full))
   else $error("rl_l2_wb: order queue overflow");
+
+  // Shadow of every entry for the release checks: held from reservation to
+  // its write response, a write in flight from AW to B, and a release due in
+  // the cycle after the B
+  logic [L2_WB-1:0] held_r;
+  logic [L2_WB-1:0] aw_open_r;
+  logic [L2_WB-1:0] release_due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r        <= '0;
+      aw_open_r     <= '0;
+      release_due_r <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < L2_WB; entry++) begin
+        release_due_r[entry] <= b_fire && (b_idx == L2_WB_W'(entry));
+        if (b_fire && (b_idx == L2_WB_W'(entry))) begin
+          held_r[entry]    <= 1'b0;
+          aw_open_r[entry] <= 1'b0;
+        end
+        if (aw_fire && (aw_r.id[L2_WB_W-1:0] == L2_WB_W'(entry))) begin
+          aw_open_r[entry] <= 1'b1;
+        end
+        if (i_reserve && (o_free_idx == L2_WB_W'(entry))) begin
+          held_r[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_reserve_unheld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve |-> !held_r[o_free_idx])
+  else $error("rl_l2_wb: entry reserved twice");
+
+  a_free_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_live && !(&held_r) |-> o_free)
+  else $error("rl_l2_wb: a released entry is not offered for reservation");
+
+  a_aw_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_fire |-> held_r[aw_r.id[L2_WB_W-1:0]] && !aw_open_r[aw_r.id[L2_WB_W-1:0]])
+  else $error("rl_l2_wb: write ID sent while a write of that ID is in flight");
+
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_release_valid |-> release_due_r[o_release_idx])
+  else $error("rl_l2_wb: release without a write response");
+
+  a_release_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (release_due_r != '0) |-> o_release_valid && release_due_r[o_release_idx])
+  else $error("rl_l2_wb: write response without its release");
 `endif
 
 
