@@ -1056,7 +1056,7 @@ Some rules cannot be seen at the ports, or only loosely:
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys proofs of six units at small sizes. Each
+``make formal`` runs SymbiYosys proofs of seven units at small sizes. Each
 proof is one task of a ``.sby`` file in ``dv/formal``, and each unit has a
 small harness module that instantiates it, assumes its input protocol and
 states the properties as immediate assertions. Yosys takes only immediate
@@ -1127,6 +1127,13 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - abc pdr
      - unbounded
      - 278
+   * - ``l2_mshr``
+     - ``rl_l2_mshr`` with its entry table, read side, fill storage and
+       write-back buffer, ``RL_FORMAL`` sizes (four MSHRs, two write-back
+       entries, four sets)
+     - abc bmc3
+     - bounded, depth 13
+     - 155
    * - Cover tasks (``fifo_cover``, ``arb_cover``, ``sys_gen_cover_small``,
        ``xbar_req_bank_cover``, ``l2_wt_cover``)
      - as above
@@ -1289,6 +1296,58 @@ every Verilator build. ``rl_l1_mshr`` keeps the shadow for them under
 placed in each entry with a replayed bit each. A replay must match a placed
 load that has not been replayed, and a retiring entry must have none left.
 
+L2 MSHR file
+~~~~~~~~~~~~
+
+The harness drives ``rl_l2_mshr`` through its ports only, so it does not
+depend on how the file is divided into modules. It plays the bank pipeline,
+a DRAM port and the host port. The pipeline allocates only when an entry is
+free (and a write-back entry, for a dirty victim), never for a line that a
+live MSHR holds, merges only into the entry that its lookup reports as
+accepting merges, sends a victim line only to an entry reserved in an
+earlier cycle, and reports a fill done only for a fill it has taken. The
+ports answer only bursts in flight, the bursts of one ID in order and with
+RLAST on the last beat, may interleave IDs, hold a host beat until it is
+taken, and send a B only for a write whose last W beat has gone. Line
+addresses are drawn from eight lines (two sets of four tags), because the
+unit only compares them. Readies, sectors, errors and reset are otherwise
+free.
+
+The harness keeps a shadow of every MSHR (alive from allocation to its fill
+done, line, way, window, generation, the sectors asked for, and whether its
+fill was taken), of the bursts in flight on every read ID, and of every
+write-back entry. The checked properties are:
+
+* An allocation takes an entry that is not alive and whose read ID has no
+  burst in flight, and an entry is offered for allocation whenever one is
+  not alive. The lookup hits exactly the line of a live entry.
+* Every fill is the first of its entry, comes only after every burst of the
+  entry has returned, and carries the entry's line, way, window, generation
+  and at least the sectors asked for by its allocation and merges.
+* Every DRAM or host read carries the ID of its own entry and this bank, for
+  a live entry without a fill, on the right port and for the entry's line,
+  with at most two bursts open on the ID.
+* A write-back entry is reserved only when free and offered whenever one is
+  free. Its AW carries its own ID and line once its victim has arrived, W
+  beats follow accepted AWs, and its release comes exactly once, in the
+  cycle after its B. The entry itself is free again from the B on.
+
+The proof is bounded: no assertion fails in the first 13 cycles after reset.
+The cover task shows that 13 cycles reach an entry used a second time after
+its fill and done, two bursts open on one ID, a host fill, a merge after the
+first burst has left, every MSHR and write-back entry in use, and a
+write-back entry reserved again in the cycle of its release. With abc pdr
+the same harness proved the allocation, lookup and single-fill properties
+but did not close the burst and ID properties within ten minutes, and BMC
+needs about twice as long for each further cycle.
+
+The concurrent assertions ``a_alloc_quiet``, ``a_ar_live``,
+``a_host_ar_live``, ``a_fill_once`` and ``a_free_room`` at the end of
+``rl_l2_mshr`` and ``a_reserve_unheld``, ``a_free_room``, ``a_aw_unique``,
+``a_release_once`` and ``a_release_due`` at the end of ``rl_l2_wb`` state the
+same properties in every Verilator build, with the shadow under ``ifndef
+SYNTHESIS``.
+
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
@@ -1305,6 +1364,12 @@ at retirement, but nothing bounds how long its fetch or replay takes. It
 does not look at fill or replay data, and it takes a sector as valid when the
 fill stage installs it, because the tag and valid arrays stay outside the
 harness.
+
+The L2 MSHR proof is bounded at 13 cycles and shows no progress, so an entry
+that never produces its fill is not caught. It does not look at fill data,
+error bits or the error events. A host beat counts as returned once the
+unit's host queue has taken it, so a fill offered while a beat of its entry
+still waits in that queue would not be caught.
 
 Coverage
 --------

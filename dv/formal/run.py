@@ -20,6 +20,7 @@ HERE = Path(__file__).resolve().parent
 # Name, .sby file, task, what kind of proof it is; the longest go first
 PROOFS = [
     ("l1_mshr", "l1_mshr.sby", "prove", "unbounded (abc pdr)"),
+    ("l2_mshr", "l2_mshr.sby", "prove", "bounded (abc bmc3, depth 13)"),
     ("sys_gen_progress_small", "sys_gen.sby", "progress_small", "bounded (abc bmc3, depth 64)"),
     ("sys_gen_cover_small", "sys_gen.sby", "cover_small", "cover, depth 50"),
     ("l2_wt_cover", "l2_wt.sby", "cover", "cover, depth 48"),
@@ -27,6 +28,7 @@ PROOFS = [
     ("l2_wt", "l2_wt.sby", "prove", "unbounded (smtbmc k-induction, depth 8)"),
     ("xbar_req_bank_cover", "xbar_req_bank.sby", "cover", "cover, depth 16"),
     ("l1_mshr_cover", "l1_mshr.sby", "cover", "cover, depth 24"),
+    ("l2_mshr_cover", "l2_mshr.sby", "cover", "cover, depth 24"),
     ("fifo_depth3", "fifo.sby", "depth3", "unbounded (abc pdr)"),
     ("fifo_depth4", "fifo.sby", "depth4", "unbounded (abc pdr)"),
     ("fifo_cover", "fifo.sby", "cover", "cover, depth 12"),
