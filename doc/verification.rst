@@ -1131,9 +1131,14 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - ``rl_l2_mshr`` with its entry table, read side, fill storage and
        write-back buffer, ``RL_FORMAL`` sizes (four MSHRs, two write-back
        entries, four sets)
+     - abc pdr
+     - unbounded
+     - 53
+   * - ``l2_mshr_bursts``
+     - as ``l2_mshr``, with the burst and read ID properties
      - abc bmc3
      - bounded, depth 13
-     - 155
+     - 200
    * - Cover tasks (``fifo_cover``, ``arb_cover``, ``sys_gen_cover_small``,
        ``xbar_req_bank_cover``, ``l2_wt_cover``)
      - as above
@@ -1318,28 +1323,36 @@ done, line, way, window, generation, the sectors asked for, and whether its
 fill was taken), of the bursts in flight on every read ID, and of every
 write-back entry. The checked properties are:
 
-* An allocation takes an entry that is not alive and whose read ID has no
-  burst in flight, and an entry is offered for allocation whenever one is
-  not alive. The lookup hits exactly the line of a live entry.
-* Every fill is the first of its entry, comes only after every burst of the
-  entry has returned, and carries the entry's line, way, window, generation
-  and at least the sectors asked for by its allocation and merges.
-* Every DRAM or host read carries the ID of its own entry and this bank, for
-  a live entry without a fill, on the right port and for the entry's line,
-  with at most two bursts open on the ID.
+* An allocation takes an entry that is not alive, and an entry is offered
+  for allocation whenever one is not alive. The lookup hits exactly the line
+  of a live entry.
+* Every fill is the first of its entry and carries the entry's line, way,
+  window, generation and at least the sectors asked for by its allocation
+  and merges.
 * A write-back entry is reserved only when free and offered whenever one is
   free. Its AW carries its own ID and line once its victim has arrived, W
   beats follow accepted AWs, and its release comes exactly once, in the
   cycle after its B. The entry itself is free again from the B on.
 
-The proof is bounded: no assertion fails in the first 13 cycles after reset.
-The cover task shows that 13 cycles reach an entry used a second time after
-its fill and done, two bursts open on one ID, a host fill, a merge after the
-first burst has left, every MSHR and write-back entry in use, and a
-write-back entry reserved again in the cycle of its release. With abc pdr
-the same harness proved the allocation, lookup and single-fill properties
-but did not close the burst and ID properties within ten minutes, and BMC
-needs about twice as long for each further cycle.
+These are proved unbounded by ``l2_mshr``. The burst properties are checked
+by ``l2_mshr_bursts``:
+
+* An allocation takes an entry whose read ID has no burst in flight, and
+  every fill comes only after every burst of its entry has returned.
+* Every DRAM or host read carries the ID of its own entry and this bank, for
+  a live entry without a fill, on the right port and for the entry's line,
+  with at most two bursts open on the ID.
+
+The second task checks all of the properties above and is bounded: none of
+them fails in the first 13 cycles after reset. The cover task shows that 13 cycles reach an entry used
+a second time after its fill and done, two bursts open on one ID, a host
+fill, a merge after the first burst has left, every MSHR and write-back
+entry in use, and a write-back entry reserved again in the cycle of its
+release. abc pdr did not close the burst and ID properties within ten
+minutes. It would need invariants that tie the shadow bursts to the
+entries' burst counts, beat pointers and the host beat queue, which the
+harness does not state because it sees only the ports. BMC needs
+about twice as long for each further cycle.
 
 The concurrent assertions ``a_alloc_quiet``, ``a_ar_live``,
 ``a_host_ar_live``, ``a_fill_once`` and ``a_free_room`` at the end of
@@ -1365,8 +1378,9 @@ does not look at fill or replay data, and it takes a sector as valid when the
 fill stage installs it, because the tag and valid arrays stay outside the
 harness.
 
-The L2 MSHR proof is bounded at 13 cycles and shows no progress, so an entry
-that never produces its fill is not caught. It does not look at fill data,
+The L2 MSHR burst and read ID properties are bounded at 13 cycles, and the
+proof shows no progress, so an entry that never produces its fill is not
+caught. It does not look at fill data,
 error bits or the error events. A host beat counts as returned once the
 unit's host queue has taken it, so a fill offered while a beat of its entry
 still waits in that queue would not be caught.

@@ -1,19 +1,24 @@
 [tasks]
 prove
+bursts
 cover
 
 [options]
-prove: mode bmc
-prove: depth 13
+prove: mode prove
+bursts: mode bmc
+bursts: depth 13
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc bmc3
+prove: abc pdr
+bursts: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_l2_mshr rl_pkg.sv rl_fifo.sv rl_arb_rr_age.sv rl_ram_1r1w.sv rl_l2_mshr_pkg.sv rl_l2_wb.sv rl_l2_mshr_table.sv rl_l2_mshr_read.sv rl_l2_mshr_fill.sv rl_l2_mshr.sv rl_fv_l2_mshr.sv
+prove: read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_l2_mshr rl_pkg.sv rl_fifo.sv rl_arb_rr_age.sv rl_ram_1r1w.sv rl_l2_mshr_pkg.sv rl_l2_wb.sv rl_l2_mshr_table.sv rl_l2_mshr_read.sv rl_l2_mshr_fill.sv rl_l2_mshr.sv rl_fv_l2_mshr.sv
+bursts: read_slang -DSYNTHESIS -DRL_FORMAL -DRL_FV_BURSTS --top rl_fv_l2_mshr rl_pkg.sv rl_fifo.sv rl_arb_rr_age.sv rl_ram_1r1w.sv rl_l2_mshr_pkg.sv rl_l2_wb.sv rl_l2_mshr_table.sv rl_l2_mshr_read.sv rl_l2_mshr_fill.sv rl_l2_mshr.sv rl_fv_l2_mshr.sv
+cover: read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_l2_mshr rl_pkg.sv rl_fifo.sv rl_arb_rr_age.sv rl_ram_1r1w.sv rl_l2_mshr_pkg.sv rl_l2_wb.sv rl_l2_mshr_table.sv rl_l2_mshr_read.sv rl_l2_mshr_fill.sv rl_l2_mshr.sv rl_fv_l2_mshr.sv
 prep -top rl_fv_l2_mshr
 memory_map
 opt_clean

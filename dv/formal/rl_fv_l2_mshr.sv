@@ -435,34 +435,39 @@ module rl_fv_l2_mshr
     if (check) begin
       // Allocation and freeing
       p_alloc_dead : assert (!mshr_alloc || !alive_r[mshr_free_idx]);
+`ifdef RL_FV_BURSTS
       p_alloc_quiet :
       assert (!mshr_alloc || ((dram_n_r[mshr_free_idx] == '0) && (host_n_r[mshr_free_idx] == '0)));
+`endif
       p_room : assert (!(live_r && room) || mshr_free);
       p_lookup : assert (lookup_mshr_hit == (lookup_alive != '0));
       p_lookup_idx : assert (!lookup_mshr_hit || lookup_alive[lookup_mshr_idx]);
 
-      // One fill, after every burst of its MSHR has returned
+      // One fill per allocation, for its line
       p_fill_once : assert (!fill_fire || (alive_r[fill.mshr] && !filled_r[fill.mshr]));
       p_fill_line :
       assert (!fill_fire || ((fill.laddr == laddr_r[fill.mshr]) && (fill.way == way_r[fill.mshr])
                              && (fill.window == window_r[fill.mshr])
                              && (fill.gen == gen_r[fill.mshr])));
       p_fill_sectors : assert (!fill_fire || ((asked_r[fill.mshr] & ~fill.sectors) == '0));
-      p_fill_returned :
-      assert (!fill_fire || ((dram_n_r[fill.mshr] == '0) && (host_n_r[fill.mshr] == '0)));
 
-      // Read IDs belong to one live MSHR of this bank that has no fill yet
+      // Bursts in flight: none left when a fill leaves, at most two per ID,
+      // and read IDs belong to one live MSHR of this bank that has no fill yet
+`ifdef RL_FV_BURSTS
       p_ar_id :
       assert (!ar_fire || ((ar.id == HOST_ID_W'({BANK[0], (DRAM_ID_W - 1)'(ar_mshr)}))
                            && alive_r[ar_mshr] && !filled_r[ar_mshr] && !window_r[ar_mshr]
-                           && (ar.addr[AXI_ADDR_W-1:LINE_OFF_W] == laddr_r[ar_mshr])
-                           && (dram_n_r[ar_mshr] < 2'(QUEUE))));
+                           && (ar.addr[AXI_ADDR_W-1:LINE_OFF_W] == laddr_r[ar_mshr])));
       p_host_ar_id :
       assert (!host_ar_fire
               || ((host_ar.id == {BANK_W'(BANK), (HOST_ID_W - BANK_W)'(host_ar_mshr)})
                   && alive_r[host_ar_mshr] && !filled_r[host_ar_mshr] && window_r[host_ar_mshr]
-                  && (host_ar.addr[AXI_ADDR_W-1:LINE_OFF_W] == laddr_r[host_ar_mshr])
-                  && (host_n_r[host_ar_mshr] < 2'(QUEUE))));
+                  && (host_ar.addr[AXI_ADDR_W-1:LINE_OFF_W] == laddr_r[host_ar_mshr])));
+      p_fill_returned :
+      assert (!fill_fire || ((dram_n_r[fill.mshr] == '0) && (host_n_r[fill.mshr] == '0)));
+      p_ar_open : assert (!ar_fire || (dram_n_r[ar_mshr] < 2'(QUEUE)));
+      p_host_ar_open : assert (!host_ar_fire || (host_n_r[host_ar_mshr] < 2'(QUEUE)));
+`endif
 
       // Write-back entries: reserved only when free, sent once with their
       // own ID, released once, in the cycle after the write response

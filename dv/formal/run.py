@@ -20,7 +20,8 @@ HERE = Path(__file__).resolve().parent
 # Name, .sby file, task, what kind of proof it is; the longest go first
 PROOFS = [
     ("l1_mshr", "l1_mshr.sby", "prove", "unbounded (abc pdr)"),
-    ("l2_mshr", "l2_mshr.sby", "prove", "bounded (abc bmc3, depth 13)"),
+    ("l2_mshr", "l2_mshr.sby", "prove", "unbounded (abc pdr)"),
+    ("l2_mshr_bursts", "l2_mshr.sby", "bursts", "bounded (abc bmc3, depth 13)"),
     ("sys_gen_progress_small", "sys_gen.sby", "progress_small", "bounded (abc bmc3, depth 64)"),
     ("sys_gen_cover_small", "sys_gen.sby", "cover_small", "cover, depth 50"),
     ("l2_wt_cover", "l2_wt.sby", "cover", "cover, depth 48"),

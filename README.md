@@ -146,3 +146,8 @@ Synthesis figures are before placement, with no wire delay.
 - The formal proofs of FIFO order, crossbar order and write-through order use
   a scoreboard in their harnesses, so those three properties are not
   concurrent assertions in the RTL.
+- The L2 MSHR file's burst and read ID properties (no fill before its
+  bursts return, read IDs of live entries only, at most two bursts per ID)
+  are proved only to 13 cycles after reset (`make formal`,
+  `l2_mshr_bursts`). Neither MSHR proof shows progress, so a fill or replay
+  that never comes is not caught by them.
