@@ -1126,19 +1126,24 @@ a time-out (600 s a proof) fails the target. The target is not part of
        two merge slots, four sets)
      - abc pdr
      - unbounded
-     - 278
+     - 167
    * - ``l2_mshr``
      - ``rl_l2_mshr`` with its entry table, read side, fill storage and
        write-back buffer, ``RL_FORMAL`` sizes (four MSHRs, two write-back
        entries, four sets)
      - abc pdr
      - unbounded
-     - 53
+     - 74
    * - ``l2_mshr_bursts``
      - as ``l2_mshr``, with the burst and read ID properties
      - abc bmc3
      - bounded, depth 13
-     - 200
+     - 151
+   * - ``l1_mshr_cover``, ``l2_mshr_cover``
+     - as above
+     - smtbmc yices
+     - depth 24 and 24
+     - 5.5 and 26
    * - Cover tasks (``fifo_cover``, ``arb_cover``, ``sys_gen_cover_small``,
        ``xbar_req_bank_cover``, ``l2_wt_cover``)
      - as above
@@ -1148,7 +1153,8 @@ a time-out (600 s a proof) fails the target. The target is not part of
 
 The whole target took 260 s of wall-clock time on a shared machine with eight
 cores and a load average of about 25, and 101 s without ``l2_wt`` at a lower
-load.
+load. The five MSHR tasks, run alone two at a time, took 225 s on the same
+machine at a load average of about 10.
 
 FIFO
 ~~~~
