@@ -491,3 +491,185 @@ pipeline that keeps beat data in fewer places. The scope engine's per-warp
 tables (about 7,700 flops in ``rl_scope``, ``rl_scope_order`` and
 ``rl_scope_park``) are the other large block, and they are read and compared
 across all 48 warps every cycle, so a register file alone does not hold them.
+
+Where the bank's cells go
+-------------------------
+
+The table below splits ``rl_l2_bank`` into its kept modules, from
+``make synth SYN_DESIGN=rl_l2_bank`` on the MSHR file split into its entry
+table, read side and fill storage. As for the tile, a module's cells and flops
+are its own and exclude the kept modules listed under it, and the RAM wrappers
+are gathered in one row. Shares are of the whole bank. ``rl_l2_atom`` is not
+kept, so the atomic unit's operand and result registers and its result
+multiplexer are counted in the data stage, and the atomic ALU row holds only
+the adders and the integer unit. ``rl_l2_mshr`` is not kept either, and its
+error event registers are the only logic of the bank's own row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Module
+     - What dominates it
+     - Cells
+     - Flops
+     - Share
+   * - Pipeline front
+     - ``rl_l2_pipe_input``
+     - Payload buffer of four lines with their byte masks (4,608 flops), and
+       its line-wide read multiplexers for P3 and P4
+     - 31,833
+     - 4,615
+     - 14.5 %
+   * -
+     - ``rl_fifo`` (input queue)
+     - Two crossbar beats
+     - 5,804
+     - 1,305
+     - 2.7 %
+   * -
+     - ``rl_l2_pipe_front``
+     - Response credits, P0 choice and slot reservations, P1 tag compare
+     - 2,480
+     - 20
+     - 1.1 %
+   * - Stage registers
+     - ``rl_l2_pipe``
+     - Pseudo-LRU bits of 64 sets (960 flops), P2 copy of the tag row (672),
+       pass registers
+     - 11,343
+     - 2,967
+     - 5.2 %
+   * - Decision
+     - ``rl_l2_pipe_decide``
+     - Hazard checks against P3 to P6, way choice
+     - 9,722
+     - 0
+     - 4.4 %
+   * - Replay queue
+     - ``rl_l2_pipe_replay``
+     - 48 entries of line address (1,584 flops), other request fields (2,112)
+       and wait state (1,104), with the line compares and the release pick
+     - 33,655
+     - 4,826
+     - 15.4 %
+   * - Data stage
+     - ``rl_l2_pipe_data``
+     - P5 write data (1,024 flops), response register and held beat (1,053),
+       byte merge of store and fill data
+     - 25,735
+     - 2,590
+     - 11.8 %
+   * - Atomic ALU
+     - ``rl_l2_atom_fadd`` (three) and ``rl_l2_atom_int``
+     - FP32 and FP16 adders, integer add, min, max and logic
+     - 8,438
+     - 0
+     - 3.9 %
+   * - MSHR file
+     - ``rl_l2_mshr_table``
+     - Line address, way, window bit and generation of 32 MSHRs (1,344
+       flops), burst and fill state (736), lookup compares
+     - 13,715
+     - 2,080
+     - 6.3 %
+   * -
+     - ``rl_l2_mshr_read``
+     - Host R queue of two beats (528 flops), AR registers
+     - 6,026
+     - 621
+     - 2.8 %
+   * -
+     - ``rl_l2_mshr_fill``
+     - Fill output register (1,074 flops) and the held half line (512)
+     - 8,162
+     - 1,604
+     - 3.7 %
+   * -
+     - ``rl_arb_rr_age`` (three)
+     - Waiting ages of 32 requesters each (192 flops each)
+     - 7,477
+     - 591
+     - 3.4 %
+   * -
+     - ``rl_l2_bank`` (with ``rl_l2_mshr``)
+     - Error event registers
+     - 499
+     - 103
+     - 0.2 %
+   * - Write-back buffer
+     - ``rl_l2_wb``
+     - Four victim lines with strobes (4,608 flops), W register
+     - 25,139
+     - 5,147
+     - 11.5 %
+   * - Write-through unit
+     - ``rl_l2_wt``
+     - Response fields of eight entries (760 flops), line addresses, W
+       register
+     - 9,784
+     - 1,445
+     - 4.5 %
+   * -
+     - ``rl_fifo`` (line queue)
+     - Two lines with strobes (2,304 flops)
+     - 10,264
+     - 2,309
+     - 4.7 %
+   * - RAM wrappers
+     - ``rl_ram_sp``, ``rl_ram_1r1w``
+     - Data (16 fakeram7_256x256), byte valid (4 fakeram_256x128), tags (11
+       fakeregfile_64x64), fill storage (8 fakeregfile_64x64)
+     - 8,939
+     - 10
+     - 4.1 %
+   * - Bank
+     - ``rl_l2_bank``
+     -
+     - 219,015
+     - 30,233
+     - 100 %
+
+By part, the MSHR file with its fill storage takes 35,887 cells (16.4 %), and
+the pipeline front with its input queue 40,117 (18.3 %). The bank has 39
+macros and a worst setup slack of +609.3 ps, with no failing endpoint. The
+same run on the bank before the split gave 219,492 cells, the same 30,233
+flops and 39 macros, and +589.7 ps. Both are ``make synth
+SYN_DESIGN=rl_l2_bank`` and later than the run in the L2 bank section above.
+
+No single structure dominates. The largest module, the replay queue, has
+15 % of the cells. What the large modules share is line and beat data held in
+flops. About 17,800 of the 30,233 flops hold it: the payload buffer, the
+write-back buffer, the write-through line queue, the input queue, the MSHR
+fill output with its held half and host R queue, and the data stage's write
+data and response registers. We changed none of them, for these reasons.
+
+* The payload buffer and the write-back buffer each hold four lines of
+  1,152 bits. They are above the 4,096 bits at which ``rl_ram_1r1w`` uses
+  macros, but a fakeregfile_64x64 is 64 rows deep. P4 reads a whole payload
+  line in one cycle, and a victim arrives as a whole line in one cycle, so
+  each buffer would be one row per entry over 18 macros with 4 of their 64
+  rows in use. At 229.3 µm² a macro that is 4,128 µm² for each buffer, while
+  ``rl_l2_pipe_input`` and ``rl_l2_wb`` take 3,987 µm² and 3,676 µm² with all
+  their logic. The bank would go from 39 to 75 macros, each with its halo.
+  The payload buffer is also read at P3 for atomic operands, so it would need
+  a second read port beside the RAM. This is the same trade as for the
+  tile's beat queues, and we kept the flops.
+* The write-through line queue and the MSHR's fill output and held half are
+  one or two lines deep, below the wrappers' limit. Reading a fill in one
+  cycle instead of two halves, which would drop the held half, needs fill
+  storage of one RAM per sector with one row per MSHR. That is 16 macros with
+  half their rows unused instead of 8 full ones.
+* The replay queue's 48 entries would fit a 64-row register file, but its
+  line addresses, operations, sectors, sources and wait state are read for
+  every entry every cycle, for the P1 line lookup, the chains, the release
+  choice and following atomics. The fields read only for the entry released
+  (ID, atomic operation, scope, semantics, payload index and served
+  generation) come to 1,728 bits, which the wrapper keeps in flops. The
+  pseudo-LRU bits (960) are below the limit for the same reason.
+* The MSHR table's line addresses, ways, window bits and generations are
+  compared or gathered over all 32 entries every cycle, for lookups, held
+  ways and held generations.
+
+The line data and byte masks are byte-exact for stores and write-backs, so no
+narrower encoding applies to them.
