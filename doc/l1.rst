@@ -73,12 +73,10 @@ at the tail of that queue, hidden from the pipeline, until the second beat has
 been checked. If either beat is bad, the first beat is taken back out and the
 whole store gets one error beat, so the L2 never sees half of it. Malformed
 requests also raise the error event (``ERR_MALFORMED`` with the request
-address). The tile sets ``SCOPE_ENGINE = 1``, so fences and accesses whose
-semantic is not relaxed go on to the scope engine. With ``SCOPE_ENGINE = 0``
-they would get an error beat without an event. ``o_cu_req_ready`` is derived
-from registered state only, and it stays low in reset and until
-``i_init_done`` has been seen. Checked requests then pass the scope engine,
-which forwards relaxed accesses in the same cycle with their warp's epoch.
+address). ``o_cu_req_ready`` is derived from registered state only, and it
+stays low in reset and until ``i_init_done`` has been seen. Checked requests
+then pass the scope engine, which forwards relaxed accesses in the same cycle
+with their warp's epoch.
 
 The pipeline in ``rl_l1_core`` has three stages.
 

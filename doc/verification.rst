@@ -1309,9 +1309,6 @@ row easy to spot.
    * - Default arm of the register write decode (``rl_csr``)
      - A write reaches the decode only when it was not refused, and every
        writable register has its own arm
-   * - The two refusals of ``rl_l1_check``
-     - A tile refuses fences and ordered accesses only when it is built without
-       its scope engine, and every tile is built with it
    * - Default arm of the system-acquire state machine (``rl_scope``)
      - The state register is reset and only loaded with its three states
    * - ``is_dram_port_of`` in ``rl_pkg``

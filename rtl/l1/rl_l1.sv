@@ -74,9 +74,7 @@ module rl_l1
   logic                    beat_take;
   logic                    beat_hold;
 
-  rl_l1_check #(
-      .SCOPE_ENGINE(1'b1)
-  ) u_check (
+  rl_l1_check u_check (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_init_done    (i_init_done),

@@ -5,10 +5,7 @@
 // and it is taken back out if either beat is bad.
 module rl_l1_check
   import rl_pkg::*;
-#(
-    // Set once rl_scope handles fences and non-relaxed accesses
-    parameter bit SCOPE_ENGINE = 1'b0
-) (
+(
     input  logic     i_clk,
     input  logic     i_rst_n,
     input  logic     i_init_done,
@@ -33,8 +30,7 @@ module rl_l1_check
   typedef enum logic [1:0] {
     PEND_NONE,
     PEND_QUEUED,
-    PEND_MALFORMED,
-    PEND_REFUSED
+    PEND_MALFORMED
   } pend_e;
 
   cu_req_hdr_t                  hdr;
@@ -52,7 +48,6 @@ module rl_l1_check
   logic                         bad_lanes;
   logic                         bad_store_first;
   logic                         bad_store_second;
-  logic                         refused;
   logic        [BEAT_BYTES-1:0] lanes;
   logic                         both_halves;
   logic                         first_half;
@@ -64,7 +59,6 @@ module rl_l1_check
   logic                         pop;
   logic                         wait_set;
   logic                         rsp_now;
-  logic                         malformed_now;
 
   cu_req_t                      queue_r          [DEPTH];
   logic        [     PTR_W-1:0] wr_ptr_r;
@@ -139,35 +133,28 @@ module rl_l1_check
     bad_store_first = is_store && (bad_lanes || (i_cu_req.half != first_half)
                    || (i_cu_req.last == both_halves));
     bad_store_second = !is_store || bad_lanes || !i_cu_req.half || !i_cu_req.last;
-    refused = !SCOPE_ENGINE && (is_fence || hdr.sem != SEM_RELAXED);
   end
 
   // Beat outcome
   assign accept = i_cu_req_valid && o_cu_req_ready;
 
   always_comb begin
-    pend_nxt      = pend_r;
-    push          = 1'b0;
-    unpush        = 1'b0;
-    wait_set      = 1'b0;
-    rsp_now       = 1'b0;
-    malformed_now = 1'b0;
+    pend_nxt = pend_r;
+    push     = 1'b0;
+    unpush   = 1'b0;
+    wait_set = 1'b0;
+    rsp_now  = 1'b0;
     if (accept) begin
       if (pend_r == PEND_NONE) begin
         if (is_store && !i_cu_req.last) begin
           if (bad_hdr || bad_store_first) begin
             pend_nxt = PEND_MALFORMED;
-          end else if (refused) begin
-            pend_nxt = PEND_REFUSED;
           end else begin
             pend_nxt = PEND_QUEUED;
             push     = 1'b1;
             wait_set = 1'b1;
           end
         end else if (bad_hdr || bad_store_first || bad_atomic) begin
-          rsp_now       = 1'b1;
-          malformed_now = 1'b1;
-        end else if (refused) begin
           rsp_now = 1'b1;
         end else begin
           push = 1'b1;
@@ -177,9 +164,8 @@ module rl_l1_check
         if (pend_r == PEND_QUEUED && !bad_store_second) begin
           push = 1'b1;
         end else begin
-          unpush        = (pend_r == PEND_QUEUED);
-          rsp_now       = 1'b1;
-          malformed_now = (pend_r == PEND_MALFORMED) || bad_store_second;
+          unpush  = (pend_r == PEND_QUEUED);
+          rsp_now = 1'b1;
         end
       end
     end
@@ -237,7 +223,7 @@ module rl_l1_check
       end else if (i_err_rsp_ready) begin
         err_rsp_valid_r <= 1'b0;
       end
-      err_valid_r <= malformed_now;
+      err_valid_r <= rsp_now;
     end
   end
 
@@ -249,10 +235,8 @@ module rl_l1_check
       err_rsp_r.err  <= 1'b1;
       err_rsp_r.last <= 1'b1;
       err_rsp_r.data <= '0;
-    end
-    if (malformed_now) begin
-      err_r.cause <= ERR_MALFORMED;
-      err_r.addr  <= hdr.addr;
+      err_r.cause    <= ERR_MALFORMED;
+      err_r.addr     <= hdr.addr;
     end
   end
 
@@ -286,7 +270,7 @@ module rl_l1_check
 
   a_one_error_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsp_now && push))
-  else $error("rl_l1_check: request both queued and refused");
+  else $error("rl_l1_check: request both queued and answered with an error");
 `endif
 
 endmodule
