@@ -26,8 +26,11 @@ Structure
      - Scope engine: acknowledgment counters and epochs, load ordering by
        grant, fences, parked releases and acquires.
    * - ``rl_l1_core``
-     - Lookup pipeline, tags, valid bits, data array and the crossbar request
-       queue.
+     - Pipeline top. Connects the lookup stages to the MSHR file, the crossbar
+       request queue, the data array and the fill and response stages.
+   * - ``rl_l1_lookup``
+     - Lookup stages P0 to P2: request pick, park register, tags, valid bits,
+       pseudo-LRU, and the hit, merge, allocate or forward decision.
    * - ``rl_l1_mshr``
      - 32 MSHRs with their merge lists and the replay sequencer.
    * - ``rl_l1_fill``
@@ -78,7 +81,7 @@ stays low in reset and until ``i_init_done`` has been seen. Checked requests
 then pass the scope engine, which forwards relaxed accesses in the same cycle
 with their warp's epoch.
 
-The pipeline in ``rl_l1_core`` has three stages.
+The pipeline has three stages, all in ``rl_l1_lookup``.
 
 .. list-table::
    :header-rows: 1

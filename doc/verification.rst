@@ -1297,7 +1297,7 @@ Exclusions
 
 ``dv/coverage/exclusions.tsv`` lists code that no test can reach, one row each
 with the file, a line range (``N`` or ``N-M``) or one branch (``N:kind``, such
-as ``214:if``) and the reason. Rows name lines, so a row must move with its
+as ``181:if``) and the reason. Rows name lines, so a row must move with its
 code, and the report shows the first excluded line of each row to make a stale
 row easy to spot.
 
@@ -1313,7 +1313,7 @@ row easy to spot.
      - The state register is reset and only loaded with its three states
    * - ``is_dram_port_of`` in ``rl_pkg``
      - No RTL calls it
-   * - The ``if`` arm of the pseudo-LRU pick (``rl_l1_core``)
+   * - The ``if`` arm of the pseudo-LRU pick (``rl_l1_lookup``)
      - Verilator 5.052 places the counter of an ``if`` arm that ends in
        ``return`` after the return, so it reads zero. The arm is taken, because
        the ``?:`` inside it counts on every pass

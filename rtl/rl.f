@@ -14,6 +14,7 @@ rtl/l1/rl_l1_rsp.sv
 rtl/l1/rl_scope_order.sv
 rtl/l1/rl_scope_park.sv
 rtl/l1/rl_scope.sv
+rtl/l1/rl_l1_lookup.sv
 rtl/l1/rl_l1_core.sv
 rtl/l1/rl_l1.sv
 rtl/l2/rl_l2_pipe_pkg.sv
