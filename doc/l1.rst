@@ -89,14 +89,14 @@ The pipeline has three stages, all in ``rl_l1_lookup``.
    * - Stage
      - Work
    * - P0
-     - Picks an MSHR replay, the parked request or the queue head, in that
-       order, and reads the tag row of its set. An entry into P1 that can
-       produce hit or replay data also needs a free slot in the line buffer,
-       counting what is already in P1 and P2.
+     - Picks the clear pass of a parked release, an MSHR replay, the parked
+       request or the queue head, in that order, and reads the tag row of its
+       set. An entry into P1 that can produce hit or replay data also needs a
+       free slot in the line buffer, counting what is already in P1 and P2.
    * - P1
      - Compares the four tags and checks the sector valid bits and the MSHRs.
-       Decides hit, merge, allocate or forward, performs the side effects and
-       reads the data columns for a hit or replay.
+       Decides hit, merge, allocate, forward or clear, performs the side
+       effects and reads the data columns for a hit or replay.
    * - P2
      - The macro output is written into the line buffer.
 
@@ -220,11 +220,77 @@ Flash invalidate
 ``i_flash_inval`` of ``rl_l1_core`` clears every valid bit and marks every
 pending sector of every MSHR stale in one cycle, including an MSHR allocated
 in that same cycle. Pending fills still return to their merged loads. The
-scope engine drives it for device- and system-scope acquires, and in the
-cycle after a store or atomic with a release part parks. The parked access
-only clears its own sectors when it issues into P1, but its acceptance is
-already a refresh point of those sectors, and loads of other warps can pass
-it. Clearing the whole L1 keeps them from hitting data fetched before it.
+scope engine drives it for device- and system-scope acquires.
+
+Parked releases
+---------------
+
+A store-release or release atomic waits in the scope engine's parking slot
+until its release condition holds, and loads of other warps pass it in the
+meantime. Its acceptance is already a refresh point of the sectors it writes
+(interface specification, Memory ordering), so a load accepted after it must
+not hit a copy of those sectors that was fetched before it. The access itself
+invalidates them only when it issues into P1, which can be much later.
+
+So we send a clear pass through the pipeline as the access parks. In the
+cycle its last beat enters the parking slot, the engine registers the beat's
+line address and sector mask (``i_clear_laddr``, ``i_clear_sectors``) and
+raises ``i_clear_valid``. From then on its request port takes only fences
+until P0 has taken the pass (``o_clear_take``), and P0 takes it ahead of
+replays, the parked request and the queue. In P1 the pass acts like a store
+beat of those sectors. It clears their valid bits in every way whose tag
+matches and marks them stale in every MSHR pending on the line. Like a store,
+it takes the sector mask, which holds every sector the access writes a byte
+of. It queues no
+crossbar request, produces no response, never waits in P1 and is not shown to
+the scope engine as a request of any warp. A second release cannot park
+while a pass waits, so one register holds it.
+
+Clearing just those sectors is enough for the memory model, for these
+reasons.
+
+* A sector the release does not write has no new refresh point. Any copy of
+  it that a load could hit before the release was accepted, it may still hit
+  afterwards. This holds for the other sectors of the release's line and for
+  every other line of the L1.
+* A load accepted after the release enters P0 after the pass, because the
+  port is closed until P0 has taken the pass, and so it reaches P1 after it.
+  The sectors the release writes are invalid by then, and the load misses on
+  them. Its fetch leaves the tile after the release was accepted, so it
+  reaches the L2 after every store that had answered before that, and what
+  it returns is never older than the refresh point.
+* A fetch of the line that was already pending may have read the L2 before
+  the refresh point. The pass makes its sectors stale exactly as a store
+  does. The fill still answers the loads merged into it, which were all
+  accepted before the release, but those sectors are not installed and take
+  no more merges, so a later load of them allocates its own MSHR and fetches
+  again. Sectors of that MSHR that the release does not write stay pending
+  and keep taking merges.
+* A load accepted before the release can still be in P1 or in the park
+  register when the pass goes through. It may return data from before the
+  release in any case, so it does not matter whether it hits before the pass
+  or misses after it.
+* A load of the release's own warp to the release's line is held at the port
+  until the release issues (see the scope engine note). A load of that warp
+  to another line is not touched by the pass.
+* A fill that writes one of the sectors in the cycle the pass is in P1 leaves
+  it invalid, as it does with a store.
+* A load that misses after the pass can fetch the line before the held
+  release reaches the L2 and return the old bytes. The memory model allows
+  this, because a held release of another warp is not a store that the load
+  must see until the release responds.
+
+For example, say the L1 holds all four sectors of line X and an MSHR is
+fetching sectors 0 and 1 of line Y when warp 6 parks a store-release of
+sector 0 of X. The pass clears sector 0 of X. A later load of sectors 0 and 1
+of X by warp 3 fetches sector 0 alone and replays both sectors from X's way, a
+load of sectors 2 and 3 of X hits, and loads of Y still merge into its fetch.
+If the release had been to sector 0 of Y instead, a later load of sector 0 of
+Y would allocate a second MSHR on Y's way, while a load of sector 1 of Y would
+still merge into the first.
+
+The pass costs one P1 cycle for every parked release, during which the port
+takes no request.
 
 Scope engine
 ------------
@@ -236,7 +302,8 @@ the CU request in P1 and in the park register, every request pushed into the
 crossbar queue with its bank, and for each load that leaves P1 whether it
 queued a request of its own or merged into an MSHR (with the MSHR index). The
 engine also watches ``i_xreq_grant``, the crossbar beat waiting for the CU
-port and the beats leaving on it. The scope engine note describes the rules.
+port and the beats leaving on it, and it hands the core the clear pass of
+each parked release. The scope engine note describes the rules.
 
 Timing
 ------
@@ -245,7 +312,9 @@ The longest path is in P1. It starts at the tag register file output, goes
 through the 27-bit tag compares and the hit way, and ends at the data macro
 address and enable, in parallel with the 33-bit MSHR line compares. Tags are
 read in P0 whether or not P1 can take the request, so the P1 decision does not
-reach the register file enable. The data macros are read and written from P1
+reach the register file enable. The clear pass adds a multiplexer on the tag
+read address and a term to P0's ready, both driven by a register of the scope
+engine. The data macros are read and written from P1
 and the fill register directly, and their output is registered in the line
 buffer before the CU port multiplexer.
 
@@ -258,9 +327,12 @@ has a four-beat queue per bank, each bank takes a beat with a random
 probability, and a grant pulse follows every taken last beat. The model
 applies stores and atomics in CU acceptance order, so every load must return
 the bytes the memory held when the tile accepted it. A test can have the next
-fill of a line returned late, behind younger responses of its bank. The scope
-engine's tests (``test_scope.py``) run in the same build. Run it with ``python3 dv/unit/l1/test_l1.py`` (``SIM_BUILD``
-names the build folder, ``L1_SEED``, ``L1_COUNT`` and ``L1_TESTCASE`` select
+fill of a line returned late, behind younger responses of its bank. The
+tests of parked releases have each release write the bytes the memory already
+holds, because the model applies a store when the tile accepts it, while the
+L2 model sees a parked release only when it issues. The scope engine's tests
+(``test_scope.py``) run in the same build. Run it with ``python3
+dv/unit/l1/test_l1.py`` (``SIM_BUILD`` names the build folder, ``L1_SEED``, ``L1_COUNT`` and ``L1_TESTCASE`` select
 the random run).
 
 .. list-table::
@@ -282,8 +354,16 @@ the random run).
      - Chain fills pass the response port while a full crossbar request queue
        holds P1 and the chain head's replay
    * - ``test_parked_release_refreshes``
-     - A load of another warp misses on a line fetched before a parked
-       store-release
+     - A load of another warp misses on the sector that a parked
+       store-release writes, in a line fetched before the release
+   * - ``test_parked_release_clears_sectors``
+     - One- and two-beat parked releases refetch only their own sectors,
+       while the other sectors of their lines and other lines keep hitting
+       and the L1 is not flashed
+   * - ``test_parked_release_stales_fetch``
+     - A parked release makes the pending sectors it writes stale, so a later
+       load fetches them again, while a load of another sector of the line
+       and a load of another pending line still merge
    * - ``test_error_fill``
      - Error fills are not installed and replays carry ``err``
    * - ``test_refused_requests``

@@ -189,10 +189,16 @@ the parked store although the CU accepted them after it. For example, warp 6
 parks a store-release of X, warp 1 stores X, and warp 3 loads X: the L2 can
 see warp 1's store, then warp 3's load, then warp 6's store.
 
-A parked access flashes the L1 one cycle after its last beat enters the slot,
-because its acceptance is a refresh point of the sectors it writes. Without
-the flash, warp 3's load in the example could hit a copy of X fetched before
-the store-release was accepted.
+The acceptance of a parked access is a refresh point of the sectors it
+writes, so the loads that pass it must not hit copies of those sectors that
+were fetched before it. As its last beat enters the slot, the engine
+registers a clear pass with the beat's line address and sector mask
+(``o_clear_*``), and until the L1 pipeline has taken it (``i_clear_take``)
+the port takes only fences. The pass clears those sectors in P1 and makes
+them stale in the MSHRs pending on the line (L1 tile note, Parked releases).
+Without it, warp 3's load in the example could hit a copy of X fetched before
+the store-release was accepted. The rest of the L1 keeps its data, because
+the release is a refresh point of no other sector.
 
 Acquires
 --------
@@ -268,6 +274,10 @@ Ports
    * - ``o_flash``
      - Out
      - Clear every L1 valid bit and make every pending MSHR stale
+   * - ``o_clear_*``, ``i_clear_take``
+     - Out, in
+     - Clear pass of a parked release (line address and sector mask), and
+       its take by P0
    * - ``o_sys_acq_req``, ``i_sys_acq_done``
      - Out, in
      - Generation advance handshake
@@ -284,7 +294,8 @@ detection of the 96 counters, the fence pick and the slot register fill one
 cycle. The parking register file is 128 rows of 602 bits behind
 ``rl_ram_1r1w``, which becomes 20 fakeregfile_64x64 macros in synthesis. The
 rest is in flops: about 1,350 for the load records, as many for the
-snapshots, 1,600 for the parked line addresses and 800 for the counters.
+snapshots, 1,600 for the parked line addresses, 800 for the counters and 38
+for the clear pass.
 
 Verification
 ------------

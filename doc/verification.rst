@@ -1297,7 +1297,7 @@ Exclusions
 
 ``dv/coverage/exclusions.tsv`` lists code that no test can reach, one row each
 with the file, a line range (``N`` or ``N-M``) or one branch (``N:kind``, such
-as ``181:if``) and the reason. Rows name lines, so a row must move with its
+as ``194:if``) and the reason. Rows name lines, so a row must move with its
 code, and the report shows the first excluded line of each row to make a stale
 row easy to spot.
 

@@ -51,6 +51,10 @@ module rl_l1
   logic                    slot_valid;
   cu_rsp_t                 slot_rsp;
   logic                    flash_inval;
+  logic                    clear_valid;
+  logic                    clear_take;
+  logic    [  LADDR_W-1:0] clear_laddr;
+  logic    [ N_SECTOR-1:0] clear_sectors;
 
   // Pipeline view
   logic                    cu_rsp_ack;
@@ -132,6 +136,10 @@ module rl_l1
       .o_slot_valid   (slot_valid),
       .o_slot_rsp     (slot_rsp),
       .o_flash        (flash_inval),
+      .o_clear_valid  (clear_valid),
+      .i_clear_take   (clear_take),
+      .o_clear_laddr  (clear_laddr),
+      .o_clear_sectors(clear_sectors),
       .o_sys_acq_req  (o_sys_acq_req),
       .i_sys_acq_done (i_sys_acq_done),
       .o_release_valid(o_release_valid),
@@ -146,6 +154,10 @@ module rl_l1
       .i_req           (req),
       .i_req_epoch     (req_epoch),
       .i_flash_inval   (flash_inval),
+      .i_clear_valid   (clear_valid),
+      .o_clear_take    (clear_take),
+      .i_clear_laddr   (clear_laddr),
+      .i_clear_sectors (clear_sectors),
       .i_slot_rsp_valid(slot_valid),
       .i_slot_rsp      (slot_rsp),
       .o_cu_rsp_valid  (o_cu_rsp_valid),

@@ -17,6 +17,12 @@ module rl_l1_core
     // Clears every valid bit and makes every pending MSHR sector stale
     input logic i_flash_inval,
 
+    // Clears the sectors of a parked release in one pass through P1
+    input  logic                i_clear_valid,
+    output logic                o_clear_take,
+    input  logic [ LADDR_W-1:0] i_clear_laddr,
+    input  logic [N_SECTOR-1:0] i_clear_sectors,
+
     // Fixed-priority response slot
     input logic    i_slot_rsp_valid,
     input cu_rsp_t i_slot_rsp,
@@ -76,6 +82,7 @@ module rl_l1_core
   logic                                  do_alloc;
   logic                                  do_merge;
   logic                                  do_inval;
+  logic                                  do_forward;
   logic                                  do_retire;
   logic    [ L1_WAY_W-1:0]               alloc_way;
   logic    [L1_MSHR_W-1:0]               retire_idx;
@@ -155,6 +162,10 @@ module rl_l1_core
       .i_req          (i_req),
       .i_req_epoch    (i_req_epoch),
       .i_flash_inval  (i_flash_inval),
+      .i_clear_valid  (i_clear_valid),
+      .o_clear_take   (o_clear_take),
+      .i_clear_laddr  (i_clear_laddr),
+      .i_clear_sectors(i_clear_sectors),
       .i_rep_valid    (rep_valid),
       .i_rep_idx      (rep_idx),
       .i_rep_warp     (rep_warp),
@@ -181,6 +192,7 @@ module rl_l1_core
       .o_alloc        (do_alloc),
       .o_merge        (do_merge),
       .o_inval        (do_inval),
+      .o_forward      (do_forward),
       .o_alloc_way    (alloc_way),
       .o_retire       (do_retire),
       .o_retire_idx   (retire_idx),
@@ -254,7 +266,7 @@ module rl_l1_core
 
   // Crossbar request: a miss fetch, or the CU beat passed through
   always_comb begin
-    xq_push             = do_alloc || do_inval;
+    xq_push             = do_alloc || do_forward;
     xq_req              = '0;
     xq_req.hdr.id.warp  = p1_req.hdr.warp;
     xq_req.hdr.id.tag   = p1_req.hdr.tag;
@@ -383,7 +395,7 @@ module rl_l1_core
   // Pipeline view for the scope engine
   assign o_push        = xq_push && xq_req.last;
   assign o_push_bank   = xq_bank;
-  assign o_load_queued = do_alloc || (do_inval && p1_req.hdr.op == OP_LOAD);
+  assign o_load_queued = do_alloc || (do_forward && p1_req.hdr.op == OP_LOAD);
   assign o_load_merged = do_merge;
   assign o_load_warp   = p1_req.hdr.warp;
   assign o_alloc       = do_alloc;

@@ -1,8 +1,9 @@
-// Lookup stages of the L1 pipeline. P0 picks an MSHR replay, the parked
-// request or the next CU request and reads its tag row, P1 compares tags,
-// checks the sector valid bits and the MSHR lookup, and decides hit, merge,
-// allocate or forward, and P2 holds the hit or replay that the data array is
-// reading. A load that lacks an MSHR, merge slot or way moves to the park register.
+// Lookup stages of the L1 pipeline. P0 picks the clear pass of a parked
+// release, an MSHR replay, the parked request or the next CU request and reads
+// its tag row, P1 compares tags, checks the sector valid bits and the MSHR
+// lookup, and decides hit, merge, allocate, forward or clear, and P2 holds the
+// hit or replay that the data array is reading. A load that lacks an MSHR,
+// merge slot or way moves to the park register.
 module rl_l1_lookup
   import rl_pkg::*;
 #(
@@ -18,6 +19,12 @@ module rl_l1_lookup
     input  logic    i_req_epoch,
 
     input logic i_flash_inval,
+
+    // Clear pass of a parked release
+    input  logic                i_clear_valid,
+    output logic                o_clear_take,
+    input  logic [ LADDR_W-1:0] i_clear_laddr,
+    input  logic [N_SECTOR-1:0] i_clear_sectors,
 
     // Replay offered by the MSHR file
     input  logic                 i_rep_valid,
@@ -52,6 +59,7 @@ module rl_l1_lookup
     output logic                    o_alloc,
     output logic                    o_merge,
     output logic                    o_inval,
+    output logic                    o_forward,
     output logic    [ L1_WAY_W-1:0] o_alloc_way,
     output logic                    o_retire,
     output logic    [L1_MSHR_W-1:0] o_retire_idx,
@@ -96,6 +104,9 @@ module rl_l1_lookup
   plru_t       [  L1_SETS-1:0]                             plru_r;
 
   // P0
+  logic                                                    clear_take;
+  cu_req_hdr_t                                             clear_hdr;
+  logic        [ L1_SET_W-1:0]                             p0_set;
   logic                                                    rep_ok;
   logic                                                    rep_take;
   logic                                                    req_wants_rsp;
@@ -115,6 +126,7 @@ module rl_l1_lookup
   logic                                                    p1_valid_r;
   logic                                                    p1_first_r;
   logic                                                    p1_replay_r;
+  logic                                                    p1_clear_r;
   cu_req_t                                                 p1_req_r;
   logic                                                    p1_epoch_r;
   logic        [L1_MSHR_W-1:0]                             p1_rep_idx_r;
@@ -164,6 +176,7 @@ module rl_l1_lookup
   logic                                                    do_alloc;
   logic                                                    do_merge;
   logic                                                    do_inval;
+  logic                                                    do_forward;
   logic                                                    do_retire;
 
   // P2
@@ -203,27 +216,33 @@ module rl_l1_lookup
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // P0: replays first, then the parked request, then the queue. Every entry
-  // into P1 reserves line buffer room.
+  // P0: a clear pass first, then replays, then the parked request, then the
+  // queue. Every entry into P1 that can produce data reserves line buffer room.
   always_comb begin
     req_wants_rsp = (i_req.hdr.op == OP_LOAD) && (i_req.hdr.scope == SCOPE_WG);
     rsp_room = (32'(i_rsp_count) + 32'(p1_valid_r && p1_wants_rsp) + 32'(p2_valid_r)) < RSP_DEPTH;
     rep_ok = i_rep_valid && rsp_room;
     p1_open = !p1_valid_r || p1_fire || p1_park;
-    rep_take = rep_ok && p1_open;
-    park_take = park_valid_r && !rep_ok && rsp_room && p1_open;
-    o_req_ready = !rep_ok && !park_valid_r && !p1_park && (rsp_room || !req_wants_rsp) && p1_open;
+    clear_take = i_clear_valid && p1_open;
+    rep_take = rep_ok && p1_open && !i_clear_valid;
+    park_take = park_valid_r && !rep_ok && rsp_room && p1_open && !i_clear_valid;
+    o_req_ready = !i_clear_valid && !rep_ok && !park_valid_r && !p1_park
+               && (rsp_room || !req_wants_rsp) && p1_open;
     cu_take = i_req_valid && o_req_ready;
     p0_req = i_req;
     if (park_valid_r) begin
       p0_req.hdr = park_hdr_r;
     end
     p0_epoch = park_valid_r ? park_epoch_r : i_req_epoch;
+    p0_set   = l1_set_of(p0_req.hdr.addr[PADDR_W-1:LINE_OFF_W]);
+    if (i_clear_valid) begin
+      p0_set = l1_set_of(i_clear_laddr);
+    end
   end
 
   // Tags are read for the waiting request even when P1 holds, to keep the
   // hold decision off the register file enable.
-  assign tag_re = (park_valid_r || i_req_valid) && !rep_ok;
+  assign tag_re = i_clear_valid || ((park_valid_r || i_req_valid) && !rep_ok);
 
   // A load that finds no MSHR, merge slot or way leaves P1 for the park
   // register, so replays can still pass through P1 and free what it waits for.
@@ -257,16 +276,29 @@ module rl_l1_lookup
     rep_req.last        = 1'b1;
   end
 
+  // The clear pass invalidates like a store and sends nothing on, so it needs
+  // a header and no beat data
+  always_comb begin
+    clear_hdr         = '0;
+    clear_hdr.op      = OP_STORE;
+    clear_hdr.scope   = SCOPE_WG;
+    clear_hdr.sem     = SEM_RELAXED;
+    clear_hdr.addr    = {i_clear_laddr, {LINE_OFF_W{1'b0}}};
+    clear_hdr.sectors = i_clear_sectors;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p1_valid_r  <= 1'b0;
       p1_first_r  <= 1'b0;
       p1_replay_r <= 1'b0;
+      p1_clear_r  <= 1'b0;
     end else begin
-      if (rep_take || park_take || cu_take) begin
+      if (clear_take || rep_take || park_take || cu_take) begin
         p1_valid_r  <= 1'b1;
         p1_first_r  <= 1'b1;
         p1_replay_r <= rep_take;
+        p1_clear_r  <= clear_take;
       end else begin
         p1_first_r <= 1'b0;
         if (p1_fire || p1_park) begin
@@ -277,7 +309,9 @@ module rl_l1_lookup
   end
 
   always_ff @(posedge i_clk) begin
-    if (rep_take) begin
+    if (clear_take) begin
+      p1_req_r.hdr <= clear_hdr;
+    end else if (rep_take) begin
       p1_req_r      <= rep_req;
       p1_epoch_r    <= 1'b0;
       p1_rep_idx_r  <= i_rep_idx;
@@ -297,7 +331,7 @@ module rl_l1_lookup
   ) u_tags (
       .i_clk  (i_clk),
       .i_re   (tag_re),
-      .i_raddr(l1_set_of(p0_req.hdr.addr[PADDR_W-1:LINE_OFF_W])),
+      .i_raddr(p0_set),
       .o_rdata(tag_ram_rdata),
       .i_we   (do_alloc && alloc_new_line),
       .i_waddr(p1_set),
@@ -338,7 +372,7 @@ module rl_l1_lookup
 
   always_comb begin
     p1_wg_load   = !p1_replay_r && p1_req_r.hdr.op == OP_LOAD && p1_req_r.hdr.scope == SCOPE_WG;
-    p1_forward   = !p1_replay_r && !p1_wg_load;
+    p1_forward   = !p1_replay_r && !p1_clear_r && !p1_wg_load;
     p1_wants_rsp = p1_replay_r || p1_wg_load;
     for (int unsigned way = 0; way < L1_WAYS; way++) begin
       line_valid[way] = valid_r[p1_set][way];
@@ -386,7 +420,8 @@ module rl_l1_lookup
     p1_fire = p1_valid_r && !p1_hold && !p1_stall;
     do_alloc = p1_fire && p1_alloc_try;
     do_merge = p1_fire && p1_wg_load && !p1_hit && i_look_merge;
-    do_inval = p1_fire && p1_forward;
+    do_forward = p1_fire && p1_forward;
+    do_inval = do_forward || (p1_fire && p1_clear_r);
     do_retire = p1_fire && p1_replay_r && p1_rep_last_r;
   end
 
@@ -443,6 +478,7 @@ module rl_l1_lookup
     end
   end
 
+  assign o_clear_take   = clear_take;
   assign o_rep_take     = rep_take;
   assign o_look_laddr   = p1_laddr;
   assign o_look_missing = missing;
@@ -452,6 +488,7 @@ module rl_l1_lookup
   assign o_alloc        = do_alloc;
   assign o_merge        = do_merge;
   assign o_inval        = do_inval;
+  assign o_forward      = do_forward;
   assign o_alloc_way    = alloc_way;
   assign o_retire       = do_retire;
   assign o_retire_idx   = p1_rep_idx_r;
@@ -464,7 +501,7 @@ module rl_l1_lookup
   assign o_p2_tag       = p2_tag_r;
   assign o_p2_sectors   = p2_sectors_r;
   assign o_p2_err       = p2_err_r;
-  assign o_p1_busy      = p1_valid_r && !p1_replay_r;
+  assign o_p1_busy      = p1_valid_r && !p1_replay_r && !p1_clear_r;
   assign o_p1_warp      = p1_req_r.hdr.warp;
   assign o_wait_busy    = park_valid_r;
   assign o_wait_warp    = park_hdr_r.warp;
@@ -490,6 +527,16 @@ module rl_l1_lookup
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     do_alloc && alloc_new_line |-> !i_look_reserved[alloc_way])
   else $error("rl_l1_lookup: victim way reserved by an MSHR");
+
+  a_clear_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p1_valid_r && p1_clear_r |-> p1_fire && !p1_wg_load && !do_forward)
+  else $error("rl_l1_lookup: clear pass held in P1 or sent on");
+
+  a_clear_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear_valid |-> !rep_take && !park_take && !cu_take)
+  else $error("rl_l1_lookup: request passed a waiting clear pass");
 
   a_one_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p1_park && park_valid_r))

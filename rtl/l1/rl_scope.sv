@@ -63,6 +63,12 @@ module rl_scope
 
     output logic o_flash,
 
+    // Clear of the sectors a parked release writes
+    output logic                o_clear_valid,
+    input  logic                i_clear_take,
+    output logic [ LADDR_W-1:0] o_clear_laddr,
+    output logic [N_SECTOR-1:0] o_clear_sectors,
+
     // Generation advance for system-scope acquires
     output logic o_sys_acq_req,
     input  logic i_sys_acq_done,
@@ -158,7 +164,11 @@ module rl_scope
   logic                                    fence_rsp_valid_r;
   cu_rsp_t                                 fence_rsp_r;
   logic                                    fence_flash_r;
-  logic                                    park_flash_r;
+
+  // Clear pass of the last parked release
+  logic                                    clear_valid_r;
+  logic    [       LADDR_W-1:0]            clear_laddr_r;
+  logic    [      N_SECTOR-1:0]            clear_sectors_r;
 
   // Acquire accesses waiting for their response
   logic    [        N_WARP-1:0]            acq_valid_r;
@@ -232,11 +242,12 @@ module rl_scope
   end
 
   // Port stalls. A release waits at the port until its warp has nothing left
-  // in P1 or the park register, so its snapshot holds every older load.
+  // in P1 or the park register, so its snapshot holds every older load. Only
+  // fences pass while the clear pass of a parked release waits to enter P0.
   always_comb begin
     forward_block = park_busy || (park_allow && (park_ready != '0));
     stall = (in_release && look_parked) || (!in_fence && look_line) || (in_park && in_pipe)
-         || (in_forward && forward_block);
+         || (in_forward && forward_block) || (!in_fence && clear_valid_r);
   end
 
   assign o_req_ready  = !stall && (!in_forward || i_req_ready);
@@ -506,19 +517,31 @@ module rl_scope
   end
 
   assign o_sys_acq_req = (sys_state_r == SYS_WAIT);
-  // A parked release is a refresh point of the sectors it writes, but it only
-  // clears them in P1 when it issues. We clear the whole L1 as it parks, so
-  // loads of other warps that pass it never hit data fetched before it.
+  assign o_flash = (fence_rsp_valid_r && fence_flash_r) || sys_done || (beat_done && !beat_sys);
+
+  // A parked release is a refresh point of the sectors it writes, but it
+  // clears them itself only when it issues. Its clear pass goes through P1
+  // right behind it instead, ahead of every access the port takes after it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      park_flash_r <= 1'b0;
-    end else begin
-      park_flash_r <= park_in && i_req.last;
+      clear_valid_r <= 1'b0;
+    end else if (park_in && i_req.last) begin
+      clear_valid_r <= 1'b1;
+    end else if (i_clear_take) begin
+      clear_valid_r <= 1'b0;
     end
   end
 
-  assign o_flash = (fence_rsp_valid_r && fence_flash_r) || sys_done || (beat_done && !beat_sys)
-                || park_flash_r;
+  always_ff @(posedge i_clk) begin
+    if (park_in && i_req.last) begin
+      clear_laddr_r   <= in_laddr;
+      clear_sectors_r <= i_req.hdr.sectors;
+    end
+  end
+
+  assign o_clear_valid   = clear_valid_r;
+  assign o_clear_laddr   = clear_laddr_r;
+  assign o_clear_sectors = clear_sectors_r;
 
   // Release wait, from the cycle a release leaves the port to its response
   // or to its issue from the parking slot

@@ -52,6 +52,11 @@ module rl_scope_report_view
 
     output logic o_flash,
 
+    output logic                o_clear_valid,
+    input  logic                i_clear_take,
+    output logic [ LADDR_W-1:0] o_clear_laddr,
+    output logic [N_SECTOR-1:0] o_clear_sectors,
+
     output logic o_sys_acq_req,
     input  logic i_sys_acq_done,
 
@@ -103,6 +108,10 @@ module rl_scope_report_view
       .o_slot_valid   (o_slot_valid),
       .o_slot_rsp     (o_slot_rsp),
       .o_flash        (o_flash),
+      .o_clear_valid  (o_clear_valid),
+      .i_clear_take   (i_clear_take),
+      .o_clear_laddr  (o_clear_laddr),
+      .o_clear_sectors(o_clear_sectors),
       .o_sys_acq_req  (o_sys_acq_req),
       .i_sys_acq_done (i_sys_acq_done),
       .o_release_valid(release_valid),

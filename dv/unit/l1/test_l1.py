@@ -727,23 +727,135 @@ async def test_fill_port_with_held_bank(dut):
     assert env.rsp_stall_max <= 4, f"response port stalled for {env.rsp_stall_max} cycles"
 
 
+def lines_apart(count, base, avoid=()):
+    """Lines from base on, one per bank, skipping the banks in avoid."""
+    found, banks = [], set(avoid)
+    laddr = base
+    while len(found) < count:
+        if bank_of(laddr) not in banks:
+            found.append(laddr)
+            banks.add(bank_of(laddr))
+        laddr += 1
+    return found
+
+
+def same_data_release(env, laddr, sectors, warp):
+    """A store-release that writes the bytes the memory already holds. The model
+    applies a store as the tile accepts it, while the L2 sees a parked release
+    only when it issues, so loads of other warps that pass it can only be
+    checked when both agree."""
+    beats = []
+    halves = halves_of(sectors)
+    for index, half in enumerate(halves):
+        be = 0
+        for sector in (0, 1):
+            if sectors & (1 << (2 * half + sector)):
+                be |= ((1 << 32) - 1) << (32 * sector)
+        beats.append((half, int(index == len(halves) - 1), be, env.mem.beat(laddr, half)))
+    _, tag = env.free_key(warp=warp)
+    return env.send(Request(warp, tag, OP_STORE, laddr, sectors, sem=SEM_RELEASE, beats=beats))
+
+
 @cocotb.test()
 async def test_parked_release_refreshes(dut):
     env = await start(dut, latency=(20, 20))
     # A store-release waits in its parking slot for an older store of its warp.
-    # Its acceptance is a refresh point of the CU's L1, so a later load of
-    # another warp must not hit the copy fetched before it.
+    # Its acceptance is a refresh point of the sectors it writes, so a later
+    # load of another warp must not hit the copy of them fetched before it.
     line, other = 0x5A1, 0x5A2
     env.load(line, 0b1111, key=(1, 1))
     await env.run()
     env.hold_bank(bank_of(other))
     env.store(other, 0b0001, key=(2, 1))
-    env.store(line, 0b0001, key=(2, 2), sem=SEM_RELEASE)
-    env.load(line, 0b0010, key=(3, 1))
+    release = same_data_release(env, line, 0b0001, 2)
+    env.load(line, 0b0001, key=(3, 1))
     await env.run(cycles=100, until_idle=False)
+    assert release.sent is None, "the release did not wait for the older store"
     assert len(fills_for(env, line)) == 2, "a load hit a line older than a parked release"
     env.free_bank(bank_of(other))
     await env.run()
+
+
+@cocotb.test()
+async def test_parked_release_clears_sectors(dut):
+    env = await start(dut, latency=(20, 20))
+    # Parked releases clear only the sectors they write, a one-beat release of
+    # sectors 0 and 1 of one line and a two-beat release of sectors 0 and 3 of
+    # another. The other sectors of those lines and every other line still hit.
+    stuck = lines_apart(1, 0x611)[0]
+    first, second, kept, spare = lines_apart(3, 0x640, avoid=[bank_of(stuck)]) + [0x6A0]
+    resident = [first, second, kept, spare]
+    for index, laddr in enumerate(resident):
+        env.load(laddr, 0b1111, key=(index, 1))
+    await env.run()
+    assert all(len(fills_for(env, laddr)) == 1 for laddr in resident), env.fills
+    flashes = len(env.flash_cycles)
+
+    env.hold_bank(bank_of(stuck))
+    env.store(stuck, 0b0001, key=(10, 1))
+    env.store(stuck, 0b0001, key=(11, 1))
+    releases = [same_data_release(env, first, 0b0011, 10),
+                same_data_release(env, second, 0b1001, 11)]
+    env.load(first, 0b0011, key=(20, 1))
+    env.load(second, 0b1001, key=(21, 1))
+    hits = [env.load(first, 0b1100, key=(22, 1)), env.load(second, 0b0110, key=(23, 1))]
+    for round_ in range(4):
+        for index, laddr in enumerate((kept, spare)):
+            hits.append(env.load(laddr, 0b1111, key=(30 + 2 * round_ + index, 1)))
+    await env.run(cycles=150, until_idle=False)
+    assert all(release.sent is None for release in releases), "a release did not wait"
+    assert all(hit.done is not None for hit in hits), "a load of an untouched sector waited"
+    assert len(env.flash_cycles) == flashes, "a parked release cleared the whole L1"
+    refetched = [fill[2] for fill in fills_for(env, first)[1:]]
+    assert refetched == [0b0011], f"sectors refetched for the first release: {refetched}"
+    refetched = [fill[2] for fill in fills_for(env, second)[1:]]
+    assert refetched == [0b1001], f"sectors refetched for the second release: {refetched}"
+    assert len(fills_for(env, kept)) == 1 and len(fills_for(env, spare)) == 1, env.fills
+
+    env.free_bank(bank_of(stuck))
+    await env.run()
+
+
+@cocotb.test()
+async def test_parked_release_stales_fetch(dut):
+    env = await start(dut, latency=(20, 20))
+    # A fetch of the release's line is in flight when the release parks. Its
+    # sectors that the release writes become stale, so a later load of them
+    # fetches again instead of merging, while its other sectors still take
+    # merges, and so does a fetch of another line. The loads behind them keep
+    # flowing, which they could not if a merge had found no usable MSHR.
+    stuck = lines_apart(1, 0x711)[0]
+    line, other, resident = lines_apart(3, 0x740, avoid=[bank_of(stuck)])
+    env.load(resident, 0b1111, key=(3, 1))
+    await env.run()
+    env.hold_bank(bank_of(stuck))
+    for laddr in (line, other):
+        env.delay_fill(laddr, 400)
+    env.load(line, 0b0011, key=(1, 1))
+    env.load(other, 0b0011, key=(2, 1))
+    await env.run(until=lambda: len(env.fills) == 3, limit=500)
+
+    env.store(stuck, 0b0001, key=(10, 1))
+    release = same_data_release(env, line, 0b0001, 10)
+    env.load(line, 0b0001, key=(20, 1))
+    env.load(line, 0b0010, key=(21, 1))
+    env.load(other, 0b0011, key=(22, 1))
+    behind = env.load(resident, 0b1111, key=(23, 1))
+    await env.run(cycles=150, until_idle=False)
+    assert release.sent is None, "the release did not wait for the older store"
+    assert behind.done is not None, "the loads behind the merges did not flow"
+    fetches = fills_for(env, line)
+    assert [fill[2] for fill in fetches] == [0b0011, 0b0001], \
+        f"fetches of the release's line: {fetches}"
+    assert fetches[0][3] != fetches[1][3], "the second fetch reused the first MSHR"
+    assert len(fills_for(env, other)) == 1, "a fetch of another line was made stale"
+
+    # The first fill installs the sector the release does not write
+    env.free_bank(bank_of(stuck))
+    await env.run(limit=3000)
+    env.load(line, 0b0010, key=(30, 1))
+    await env.run()
+    assert len(fills_for(env, line)) == 2, "the sector the release does not write was not installed"
 
 
 @cocotb.test()

@@ -33,9 +33,10 @@ an AXI4 host port. An APB register block reports errors and counts traffic.
   holding buffer.
 - Scope engine in each tile: per-warp two-epoch store-acknowledgment
   counters, load ordering by crossbar grant, parked store-releases that let
-  younger accesses pass, fences that block their warp, and workgroup, device
-  and system acquires that clear the L1 and make pending fills stale (a system
-  acquire advances the window generation in every bank first).
+  younger accesses pass and clear only the L1 sectors they write, fences that
+  block their warp, and workgroup, device and system acquires that clear the
+  L1 and make pending fills stale (a system acquire advances the window
+  generation in every bank first).
 - Crossbar: per source and bank virtual output queues with age-aware
   round-robin and whole-request grants, grant reports to the tiles, and
   per-port response queues with credit-based room.
@@ -128,10 +129,6 @@ Synthesis figures are before placement, with no wire delay.
   the tile's cells go). `make pnr` has not been run.
 - The crossbar alone is about 520,000 cells before placement, almost all in
   its 32 flop queues of full 64 B beats.
-- A store-release or release atomic that parks in its tile clears the whole
-  L1 when it parks, because its acceptance is a refresh point of the sectors
-  it touches; clearing only those sectors would need one more pass through
-  the L1 pipeline.
 - A bank presents one write-through acknowledgment pass at a time, so window
   stores of one bank complete at about one every five cycles with a ready
   host.
