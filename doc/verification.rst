@@ -1298,7 +1298,7 @@ Exclusions
 
 ``dv/coverage/exclusions.tsv`` lists code that no test can reach, one row each
 with the file, a line range (``N`` or ``N-M``) or one branch (``N:kind``, such
-as ``214:if``) and the reason. Rows name lines, so a row must move with its
+as ``194:if``) and the reason. Rows name lines, so a row must move with its
 code, and the report shows the first excluded line of each row to make a stale
 row easy to spot.
 
@@ -1310,12 +1310,9 @@ row easy to spot.
    * - Default arm of the register write decode (``rl_csr``)
      - A write reaches the decode only when it was not refused, and every
        writable register has its own arm
-   * - The two refusals of ``rl_l1_check``
-     - A tile refuses fences and ordered accesses only when it is built without
-       its scope engine, and every tile is built with it
    * - Default arm of the system-acquire state machine (``rl_scope``)
      - The state register is reset and only loaded with its three states
-   * - The ``if`` arm of the pseudo-LRU pick (``rl_l1_core``)
+   * - The ``if`` arm of the pseudo-LRU pick (``rl_l1_lookup``)
      - Verilator 5.052 places the counter of an ``if`` arm that ends in
        ``return`` after the return, so it reads zero. The arm is taken, because
        the ``?:`` inside it counts on every pass
