@@ -478,6 +478,56 @@ acknowledgment. ``test_target_fence_latency`` records the worst delay as an
 upper-bound target figure once 500 trials were counted, and the log also shows
 how often each delay occurred.
 
+L1 hits across releases
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_release_hits.py`` checks that a parked release leaves the rest of its
+CU's L1 in place. The ports do not say whether a load hit, so we tell it in two
+ways. The first is by data. Another CU rewrites a line that a CU holds in its
+L1, and we wait for the acknowledgment, so from then on the L2 holds the new
+bytes. A workgroup load of the holding CU that returns other bytes in every
+sector it asked for can only have read its L1, and a load that went to the L2
+returns the rewrite. The second is by latency. A load that goes to the L2
+passes at least the tile's P0 and P1, two crossbar cycles each way (Crossbar,
+Timing rules), the bank's P0 to P4, the tile's fill register and the CU port
+register, so it answers 11 or more cycles after acceptance. A load answered
+within 10 cycles must have hit. A hit that waits for a busy port takes
+longer and counts as a miss, so the latency count is a lower bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_parked_release_keeps_hits``
+     - Twelve rounds. Every CU fills 24 lines into its L1, and the next CU
+       rewrites them. In four rounds a warp of each CU then sends a window
+       store and a store-release or release atomic of any scope to a fifth
+       line while the host holds its write responses, so the release stays
+       parked. In four rounds the release has nothing to wait for, and four
+       rounds have no release. Then every CU loads each of its 24 lines once,
+       with random sector masks and a few loads of the release's line between
+       them. Every load of the 24 lines must hit by data, no release may
+       answer while the host holds the write response of its older store,
+       and no load that read the L2 may answer within 10 cycles. The log
+       shows the hits of each kind of round and the latency of hits and
+       misses
+   * - ``test_release_mix_hit_rate``
+     - Every CU sends 1,500 requests over 16 shared lines from 16 warps: 55%
+       workgroup loads, 20% one-sector stores and 25% one-sector
+       store-releases of any scope. Then the same stream over 16 other lines
+       with relaxed stores in place of the store-releases. The log shows the
+       workgroup loads answered within 10 cycles in both. The scoreboard
+       checks every value, and the test has no bound of its own
+
+In a run of ``make test`` on the design where a parked release clears the whole
+L1 (see the README's known issues), ``test_parked_release_keeps_hits`` fails: 0 of 768 loads hit in
+the rounds with a release and 384 of 384 in the rounds without, and the
+shortest latency of a load that read the L2 was 20 cycles. It is listed in
+``dv/cocotb/known_failures.txt``. In the same run, 0.9% of the workgroup loads
+of the release mix were answered within 10 cycles, against 39.4% with relaxed
+stores only.
+
 System-scope tests
 ~~~~~~~~~~~~~~~~~~
 
