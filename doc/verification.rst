@@ -1056,6 +1056,17 @@ leaves host memory unchanged, so only the L2 holds the written bytes.
    * - ``test_counter_coherent_read``
      - High words return the shadow taken with the last low read, and two
        reads of ``CYCLES`` differ by the cycles between their setup cycles
+   * - ``test_cycles_after_reset``
+     - ``CYCLES`` read twelve times after each of three resets, the first
+       read in cycle 0 or 1 and the others 0 to 200 cycles apart. Each read
+       must return exactly one less than the edges that sampled reset
+       released before its setup cycle
+   * - ``test_release_wait_freeze``
+     - A release fence behind a window store whose write response the host
+       holds for 150 cycles sets ``RELEASE_WAIT_MAX``. With ``FREEZE`` set, a
+       fence and a store-release that wait about 400 cycles leave it
+       unchanged, and it is still unchanged once ``FREEZE`` is cleared. A
+       release that then waits about 280 cycles sets it again
    * - ``test_dr10_window_move``
      - Design-review finding 10, both ways. A window line with a
        write-through is left behind by a move of the window: a load must
@@ -1097,9 +1108,8 @@ Some rules cannot be seen at the ports, or only loosely:
   check that ``RELEASE_WAIT_MAX`` lies between the longest wait of a release
   for its warp's older acknowledgments, less 8 cycles for the path into the
   engine, and the longest time from acceptance to response of any release.
-  Whether ``FREEZE`` holds it is not specified, so it is not checked.
-* Whether the cycle that first samples reset released counts in ``CYCLES``
-  is not specified, so the first read after reset may be one lower.
+  The same bounds judge the waits of ``test_release_wait_freeze``, so a
+  frozen wait is told apart only because it is longer than every wait taken.
 * ``SCRUB_STATUS`` bit 8 and a sweep's length are only logged.
 
 Formal proofs

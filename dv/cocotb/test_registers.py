@@ -306,11 +306,10 @@ async def test_register_map(dut):
             continue
         assert value == reset, f"{name} reads {value:#x} after reset, expected {reset:#x}"
 
-    # The cycle counter counts from reset; whether the cycle that first samples reset released
-    # counts is not said, so one cycle either way is accepted
+    # The cycle counter counts every cycle out of reset, the first one included
     value, transfer = await mon.read_counter(CNT_CYCLES)
-    since = transfer.setup - 1 - mon.first_out_of_reset
-    assert value in (since, since - 1), f"CYCLES reads {value}, {since} cycles out of reset"
+    since = cycles_expected(mon, transfer)
+    assert value == since, f"CYCLES reads {value}, expected {since}"
 
     # Every aligned address that holds no register
     for offset in range(0, 1 << 12, 4):
@@ -844,6 +843,127 @@ async def test_counter_coherent_read(dut):
         assert second - first == second_transfer.setup - first_transfer.setup, (
             f"CYCLES advanced by {second - first} between reads {second_transfer.setup - first_transfer.setup} "
             "cycles apart")
+    await env.drain()
+    mon.check()
+    await env.finish()
+
+
+# Cycle counter after reset and release waits under FREEZE
+
+
+def cycles_expected(mon, transfer):
+    """CYCLES for a read with no CNT_CTRL write since the last reset: one less than the edges
+    that sampled reset released before the read's setup cycle began."""
+    released = 0
+    for edge in range(transfer.setup - 1, 0, -1):
+        if not mon.rst_n[edge - 1]:
+            break
+        released += 1
+    return max(0, released - 1)
+
+
+@cocotb.test()
+async def test_cycles_after_reset(dut):
+    env, mon = await setup(dut, 507)
+    rng = env.rng
+    for round_index in range(3):
+        if round_index:
+            await env.reset_assert()
+            await env.reset_release(rng.randint(2, 12))
+        reads = []
+        for _ in range(12):
+            value, transfer = await mon.read_counter(CNT_CYCLES)
+            reads.append((transfer.setup, value))
+            expected = cycles_expected(mon, transfer)
+            assert value == expected, (f"reset {round_index}: CYCLES read with its setup cycle ending at edge "
+                                       f"{transfer.setup} returned {value}, expected {expected}")
+            await env.cycles(rng.choice((0, 0, 1, 2, rng.randrange(3, 200))))
+        env.log.info("reset %d: CYCLES reads (setup edge, value) %s", round_index, reads[:4])
+        assert reads[0][1] <= 2, f"reset {round_index}: first read came {reads[0][1]} cycles after reset"
+    mon.check()
+    await env.finish()
+
+
+WAIT_WINDOW_BASE = 0x80_0000_0000
+
+
+async def held_release(env, log, warp, line, hold, store_release=False):
+    """A window store and then a release of the same warp on CU 0, with the host's write
+    responses held for hold cycles after the release was accepted."""
+    env.hold_host_write_responses(True)
+    log.submit(0, store(warp, line, 0xFF, bytes(range(LINE_BYTES)), scope=Scope.DEVICE))
+    if store_release:
+        release = store(warp, line_of(0x50000 + warp), 0xF0, bytes(LINE_BYTES), scope=Scope.DEVICE,
+                        sem=Sem.RELEASE)
+    else:
+        release = fence(warp, sem=Sem.RELEASE, scope=Scope.DEVICE)
+    issue = log.submit(0, release)
+    while issue.accept_cycle is None:
+        await RisingEdge(env.dut.clk)
+    await env.cycles(hold)
+    env.hold_host_write_responses(False)
+    await issue.wait()
+    await env.cycles(10)
+    return issue
+
+
+def wait_bounds(log, issue):
+    """Port-level bounds of one release's wait: its older acknowledgments, less the path into
+    the scope engine, and its acceptance to response."""
+    answered, _ = log.answered[id(issue.req)]
+    older = [item for item in log.issues if item.cu == issue.cu and item.req.warp == issue.req.warp
+             and item.accept_cycle < issue.accept_cycle and item.req.op in (Op.STORE, Op.ATOMIC)]
+    acks = [log.answered[id(item.req)][0] for item in older]
+    return max(0, max(acks) - issue.accept_cycle - RELEASE_SLACK), answered - issue.accept_cycle
+
+
+@cocotb.test()
+async def test_release_wait_freeze(dut):
+    env, mon = await setup(dut, 508, latency=20)
+    await env.cycles(80)
+    env.set_host_latency(10)
+    base = WAIT_WINDOW_BASE
+    await mon.write(WIN_BASE_LO, base & WIN_LO_MASK)
+    await mon.write(WIN_BASE_HI, base >> 32 & WIN_HI_MASK)
+    await mon.write(WIN_LIMIT_LO, (base + 0xFF80) & WIN_LO_MASK)
+    await mon.write(WIN_LIMIT_HI, base >> 32 & WIN_HI_MASK)
+    await mon.write(WIN_CTRL, 1, held=True)
+    env.window = (base >> 7, (base + 0xFF80) >> 7)
+    lines = [line_of((base >> 7) + index) for index in range(4)]
+    env.host_fill_random(lines)
+    env.fill_random([line_of(0x50000 + warp) for warp in range(48)])
+    log = TrafficLog(env)
+    await mon.write(CNT_CTRL, CNT_CLEAR)
+
+    # Counted: a release that waits about 150 cycles
+    first = await held_release(env, log, 1, lines[0], 150)
+    lower, upper = wait_bounds(log, first)
+    taken = await mon.read(RELEASE_WAIT_MAX)
+    assert lower <= taken <= upper, f"RELEASE_WAIT_MAX {taken} after a release wait of {lower} to {upper} cycles"
+
+    # Frozen: longer waits of a fence and a store-release are dropped
+    await mon.write(CNT_CTRL, CNT_FREEZE)
+    frozen = [await held_release(env, log, 2, lines[1], 450),
+              await held_release(env, log, 3, lines[2], 400, store_release=True)]
+    frozen_lower = min(wait_bounds(log, issue)[0] for issue in frozen)
+    value = await mon.read(RELEASE_WAIT_MAX)
+    assert value == taken, (f"RELEASE_WAIT_MAX moved from {taken} to {value} while FREEZE was set, across "
+                            f"releases that waited at least {frozen_lower} cycles")
+
+    # Released: the dropped waits stay dropped, and new waits are taken again
+    await mon.write(CNT_CTRL, 0)
+    await env.cycles(20)
+    value = await mon.read(RELEASE_WAIT_MAX)
+    assert value == taken, f"RELEASE_WAIT_MAX moved from {taken} to {value} when FREEZE was cleared"
+    last = await held_release(env, log, 4, lines[3], 280)
+    lower, upper = wait_bounds(log, last)
+    assert upper < frozen_lower, "the test needs the frozen waits to be the longest"
+    value = await mon.read(RELEASE_WAIT_MAX)
+    assert lower <= value <= upper, (f"RELEASE_WAIT_MAX {value} after FREEZE was cleared and a release waited "
+                                     f"{lower} to {upper} cycles (frozen waits of at least {frozen_lower} "
+                                     "must not count)")
+    env.log.info("RELEASE_WAIT_MAX: %d counted, %d after the frozen waits of at least %d, %d after FREEZE",
+                 taken, taken, frozen_lower, value)
     await env.drain()
     mon.check()
     await env.finish()
