@@ -132,6 +132,21 @@ synth:
 	$(SYN_FLOW) synth vars
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/report.py --work $(SYN_BUILD) --design $(SYN_DESIGN) $(SYN_EXPECT)
 
+# Netlist checks, outside CI: tile 0 and bank 0 replaced by their make synth netlists in one
+# top-level test, and each netlist brought out of reset from unknown state in Icarus
+NETLIST_L1_BUILD   ?= $(SYN_BUILD)
+NETLIST_BANK_BUILD ?= $(SYN_BUILD)
+NETLIST_TEST       ?= test_l1_hit_miss
+synth_netlist       = $(1)/results/asap7/$(2)/base/1_2_yosys.v
+
+.PHONY: netlist
+netlist:
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }
+	$(PYTHON) dv/netlist/run.py --build $(BUILD)/netlist --jobs $(JOBS) --test $(NETLIST_TEST) \
+	  --l1 $(call synth_netlist,$(NETLIST_L1_BUILD),rl_l1) \
+	  --bank $(call synth_netlist,$(NETLIST_BANK_BUILD),rl_l2_bank) \
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
 # Planted faults of the units whose own tests pass
 MUTANT_UNITS ?= common xbar l1 l2 l2_mshr atom csr sys
 

@@ -520,10 +520,11 @@ longer and counts as a miss, so the latency count is a lower bound.
        workgroup loads answered within 10 cycles in both. The scoreboard
        checks every value, and the test has no bound of its own
 
-In a run of ``make test`` on the design where a parked release clears the whole
-L1 (see the README's known issues), ``test_parked_release_keeps_hits`` fails: 0 of 768 loads hit in
-the rounds with a release and 384 of 384 in the rounds without, and the
-shortest latency of a load that read the L2 was 20 cycles. It is listed in
+In a run of ``make test`` on the design where a parked release clears the
+whole L1 (see the README's known issues), ``test_parked_release_keeps_hits``
+fails: 0 of 768 loads hit in the rounds with a release and 384 of 384 in the
+rounds without, and the shortest latency of a load that read the L2 was 20
+cycles. It is listed in
 ``dv/cocotb/known_failures.txt``. In the same run, 0.9% of the workgroup loads
 of the release mix were answered within 10 cycles, against 39.4% with relaxed
 stores only.
@@ -1391,3 +1392,49 @@ so the store is found malformed only at its second beat, at 96 different
 offsets in each port's request stream. ``test_fill_store_meets_fetch`` sends
 stores of two CUs to a line 0 to 119 cycles after a device load that misses on
 it, at 40-cycle latency, and reads every line back.
+
+Netlist checks
+--------------
+
+``make netlist`` runs outside CI and checks the synthesized netlists of one
+tile and one bank, as ``make synth SYN_DESIGN=rl_l1`` and ``make synth
+SYN_DESIGN=rl_l2_bank`` leave them (``1_2_yosys.v``, before placement). It
+needs ``FLOW_HOME`` for the ASAP7 cell models, and it fails when a netlist or
+the cell models are missing. ``NETLIST_L1_BUILD`` and ``NETLIST_BANK_BUILD``
+name the ORFS work folders of the two runs (``SYN_BUILD`` by default), and
+``NETLIST_TEST`` the top-level test (``test_l1_hit_miss`` by default).
+
+``dv/netlist/run.py`` prepares the build folder and leaves the design as it
+is. It copies each netlist with ``nl_`` before every module name, so that its
+modules never meet the RTL modules of the same name, and it copies the RTL
+source of ``rl_l1`` (``rl_l2_bank``) with the module renamed to ``rl_l1_rtl``
+(``rl_l2_bank_rtl``). A module with the original name and header then
+instantiates the netlist where ``CU`` (``BANK``) is 0, the value the netlist
+was synthesized with, and the renamed RTL everywhere else. It stops the build
+if any other parameter differs from the value the netlist was built with. The
+macros get simulation models with the pins of their Liberty views
+(``dv/netlist/rl_macro_models.v``). Their read data are unknown in every cycle
+that follows no read, which is all the RAM wrappers promise.
+
+Two checks follow.
+
+* Reset from unknown state. Icarus runs each netlist alone with the ASAP7
+  cell models (``*RVT*.v`` and ``empty.v``) and every register and macro row
+  unknown. All inputs are held at zero through 8 cycles of reset, then the
+  ready inputs go high, and the tile's ``i_init_done`` 66 cycles later. The
+  harness samples the control outputs (every valid and ready, and the room,
+  done, busy, held and request flags, listed in the script) half a cycle
+  after each edge, from the second edge in reset to 200 cycles after it. One
+  unknown bit fails the check. The harness also counts the control outputs
+  that are unknown before the first edge, and it fails when there are none,
+  because the run would then not have started from unknown state. With reset
+  never asserted, every control output of the tile stayed unknown and the
+  check failed, which we tried once.
+* One top-level test. Verilator builds the top-level testbench with tile 0
+  and bank 0 replaced by their netlists and the same options as ``make test``,
+  and runs the test with the usual scoreboard and checks. Only the
+  testbench wrapper's signals are made public, because the runner's
+  ``--public-flat-rw`` would keep every net of the netlists.
+
+The target prints one line per check and a closing line ``N passed, N
+failed``.
