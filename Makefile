@@ -145,7 +145,7 @@ netlist:
 	$(PYTHON) dv/netlist/run.py --build $(BUILD)/netlist --jobs $(JOBS) --test $(NETLIST_TEST) \
 	  --l1 $(call synth_netlist,$(NETLIST_L1_BUILD),rl_l1) \
 	  --bank $(call synth_netlist,$(NETLIST_BANK_BUILD),rl_l2_bank) \
-	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --liberty $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # Planted faults of the units whose own tests pass
 MUTANT_UNITS ?= common xbar l1 l2 l2_mshr atom csr sys

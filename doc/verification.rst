@@ -1434,7 +1434,17 @@ Two checks follow.
   and bank 0 replaced by their netlists and the same options as ``make test``,
   and runs the test with the usual scoreboard and checks. Only the
   testbench wrapper's signals are made public, because the runner's
-  ``--public-flat-rw`` would keep every net of the netlists.
+  ``--public-flat-rw`` would keep every net of the netlists. Verilator did
+  not finish elaborating the top with the 360,000 cell instances of the two
+  netlists in 30 minutes, so Yosys first replaces every cell by its logic,
+  taken from the function of the cell in the ASAP7 Liberty files (typical
+  corner), inside the netlist's own modules. The flip-flops come from
+  ``dv/netlist/rl_asap7_flops.v``, because the library's Verilog flip-flops
+  load through nets that only their specify blocks drive, and Verilator
+  ignores specify blocks. Both netlists use one flip-flop cell
+  (``DFFHQx4``), and the mapping fails on a netlist with a sequential cell
+  that the file lacks. The C++ of this build is compiled without
+  optimization, which took about a fifth of the time of ``-Os``.
 
 The target prints one line per check and a closing line ``N passed, N
 failed``.

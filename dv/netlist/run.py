@@ -19,6 +19,11 @@ from cocotb_tools.runner import Verilator  # noqa: E402
 PREFIX = "nl_"
 CELL_PATTERNS = ("*RVT*.v", "empty.v")
 MACRO_MODELS = HERE / "rl_macro_models.v"
+# For Verilator, Yosys maps the combinational cells to logic from their Liberty functions and
+# the flops to these models. A netlist with any other sequential cell fails the mapping.
+FLOP_MODELS = HERE / "rl_asap7_flops.v"
+LIBERTY_PATTERNS = ("asap7sc7p5t_AO_RVT_TT_*.lib*", "asap7sc7p5t_INVBUF_RVT_TT_*.lib*",
+                    "asap7sc7p5t_OA_RVT_TT_*.lib*", "asap7sc7p5t_SIMPLE_RVT_TT_*.lib*")
 
 # Each netlist replaces the instance whose index parameter is 0, the value it was synthesized with
 DESIGNS = {
@@ -264,7 +269,25 @@ def reset_check(design, netlist, ports, cells, folder):
 # Top-level test in Verilator
 
 
-def top_sources(folder, netlists, cells):
+def map_cells(design, netlist, liberty, folder):
+    """The netlist with every cell replaced by its logic, for Verilator, which takes hours to
+    elaborate hundreds of thousands of cell instances. The netlist's own modules stay."""
+    target = folder / f"{design}_gates.v"
+    script = folder / f"{design}_gates.ys"
+    log = folder / f"{design}_gates.log"
+    lines = [f"read_liberty -ignore_miss_func {path}" for path in liberty]
+    lines += [f"read_verilog {FLOP_MODELS}", f"read_verilog -lib {MACRO_MODELS}", f"read_verilog {netlist}",
+              f"hierarchy -check -top {PREFIX}{design}", "proc", "flatten", "opt_clean",
+              f"write_verilog -noattr {target}"]
+    script.write_text("\n".join(lines) + "\n")
+    done = subprocess.run(["yosys", "-q", "-l", str(log), "-s", str(script)], stdout=subprocess.DEVNULL,
+                          stderr=subprocess.STDOUT, check=False)
+    if done.returncode != 0 or not target.exists():
+        fail(f"Yosys could not map the cells of the {design} netlist (see {log})")
+    return target
+
+
+def top_sources(folder, netlists):
     replaced = {ROOT / DESIGNS[design]["source"] for design in DESIGNS}
     rtl = [path for path in run_tests.read_file_list(ROOT / "rtl" / "rl.f") if path not in replaced]
     if len(rtl) != len(run_tests.read_file_list(ROOT / "rtl" / "rl.f")) - len(replaced):
@@ -274,16 +297,18 @@ def top_sources(folder, netlists, cells):
     for design in DESIGNS:
         ours += [folder / f"{design}_rtl.sv", folder / f"{design}_pick.sv", netlists[design]]
     tb = run_tests.read_file_list(ROOT / "dv" / "rtl_tb.f")
-    return cells + [MACRO_MODELS] + rtl + ours + [top] + tb
+    return [MACRO_MODELS] + rtl + ours + [top] + tb
 
 
 class TestbenchPublic(Verilator):
-    """Verilator runner that makes only the testbench wrapper's signals public. The stock
-    --public-flat-rw keeps every netlist net as it is and makes the build far slower."""
+    """Verilator runner that makes only the testbench wrapper's signals public, because the
+    stock --public-flat-rw keeps every netlist net as it is. The C++ is compiled without
+    optimization, which took about a fifth of the time on the netlists' large functions."""
 
     def _build_command(self):
         commands = super()._build_command()
         commands[0] = [word for word in commands[0] if word != "--public-flat-rw"]
+        commands[1] = commands[1] + ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
         return commands
 
 
@@ -316,6 +341,7 @@ def main():
     parser.add_argument("--l1", required=True, help="rl_l1 netlist from make synth")
     parser.add_argument("--bank", required=True, help="rl_l2_bank netlist from make synth")
     parser.add_argument("--cells", required=True, help="folder of the ASAP7 standard cell Verilog")
+    parser.add_argument("--liberty", required=True, help="folder of the ASAP7 Liberty files")
     parser.add_argument("--build", required=True, help="build folder")
     parser.add_argument("--test", default="test_l1_hit_miss", help="top-level test to run")
     parser.add_argument("--jobs", type=int, default=2)
@@ -335,6 +361,13 @@ def main():
             fail(f"no standard cell models {pattern} in {args.cells}")
         cells += found
 
+    liberty = []
+    for pattern in LIBERTY_PATTERNS:
+        found = sorted(Path(args.liberty).glob(pattern))
+        if len(found) != 1:
+            fail(f"expected one Liberty file {pattern} in {args.liberty}, found {len(found)}")
+        liberty += found
+
     netlists = {}
     ports = {}
     for design, path in given.items():
@@ -353,7 +386,8 @@ def main():
         modules = run_tests.all_tests()
         if args.test not in modules:
             fail(f"unknown test {args.test}")
-        if build_top(build_dir, top_sources(build_dir, netlists, cells), max(1, args.jobs)):
+        gates = {design: map_cells(design, netlists[design], liberty, build_dir) for design in DESIGNS}
+        if build_top(build_dir, top_sources(build_dir, gates), max(1, args.jobs)):
             ok, ran, _, seconds, reason = run_tests.run_one(build_dir, modules[args.test], args.test)
             print(f"{'PASS' if ok else 'FAIL'} {args.test} with the rl_l1 and rl_l2_bank netlists {seconds:.0f} s"
                   f"{' (' + reason + ')' if reason else ''}", flush=True)
