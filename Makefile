@@ -136,7 +136,7 @@ synth:
 # top-level test, and each netlist brought out of reset from unknown state in Icarus
 NETLIST_L1_BUILD   ?= $(SYN_BUILD)
 NETLIST_BANK_BUILD ?= $(SYN_BUILD)
-NETLIST_TEST       ?= test_l1_hit_miss
+NETLIST_TEST       ?= test_l1_hit_miss test_random_seed1
 synth_netlist       = $(1)/results/asap7/$(2)/base/1_2_yosys.v
 
 .PHONY: netlist

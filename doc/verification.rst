@@ -1447,4 +1447,28 @@ Two checks follow.
   optimization, which took about a fifth of the time of ``-Os``.
 
 The target prints one line per check and a closing line ``N passed, N
-failed``.
+failed``. ``NETLIST_TEST`` can name several tests.
+
+.. list-table:: Netlist checks of the current RTL
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - Reset from unknown state, ``rl_l1`` (145,080 cells, 28 macros)
+     - Pass. 5 of the 7 control outputs were unknown before the first edge,
+       and none from the second edge in reset to 200 cycles after it
+   * - Reset from unknown state, ``rl_l2_bank``
+     - Pass. All 21 control outputs were unknown before the first edge, and
+       none afterwards
+   * - ``test_l1_hit_miss`` and ``test_random_seed1`` with both netlists
+     - Pass, 7 s and 151 s
+   * - ``test_bypass_loads``, ``test_scoped_requests``,
+       ``test_atomic_operations``, ``test_partial_store_full_read``,
+       ``test_first_cycle_after_reset``, ``test_reset_mshr_full`` and
+       ``test_axi_read_error`` with both netlists
+     - Pass
+
+The reset checks were run by ``make netlist``. The top-level tests ran on a
+build made by the same steps of ``dv/netlist/run.py``, called one by one,
+where Verilator took 13 minutes and the unoptimized C++ compile 12 minutes
+with two jobs on a loaded machine.

@@ -343,7 +343,7 @@ def main():
     parser.add_argument("--cells", required=True, help="folder of the ASAP7 standard cell Verilog")
     parser.add_argument("--liberty", required=True, help="folder of the ASAP7 Liberty files")
     parser.add_argument("--build", required=True, help="build folder")
-    parser.add_argument("--test", default="test_l1_hit_miss", help="top-level test to run")
+    parser.add_argument("--test", nargs="+", default=["test_l1_hit_miss"], help="top-level tests to run")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--skip-top", action="store_true", help="run the reset checks only")
     args = parser.parse_args()
@@ -384,17 +384,19 @@ def main():
 
     if not args.skip_top:
         modules = run_tests.all_tests()
-        if args.test not in modules:
-            fail(f"unknown test {args.test}")
+        unknown = [name for name in args.test if name not in modules]
+        if unknown:
+            fail(f"unknown tests {unknown}")
         gates = {design: map_cells(design, netlists[design], liberty, build_dir) for design in DESIGNS}
         if build_top(build_dir, top_sources(build_dir, gates), max(1, args.jobs)):
-            ok, ran, _, seconds, reason = run_tests.run_one(build_dir, modules[args.test], args.test)
-            print(f"{'PASS' if ok else 'FAIL'} {args.test} with the rl_l1 and rl_l2_bank netlists {seconds:.0f} s"
-                  f"{' (' + reason + ')' if reason else ''}", flush=True)
-            results.append(ok)
+            for name in args.test:
+                ok, _, _, seconds, reason = run_tests.run_one(build_dir, modules[name], name)
+                print(f"{'PASS' if ok else 'FAIL'} {name} with the rl_l1 and rl_l2_bank netlists {seconds:.0f} s"
+                      f"{' (' + reason + ')' if reason else ''}", flush=True)
+                results.append(ok)
         else:
-            print(f"FAIL {args.test} with the rl_l1 and rl_l2_bank netlists (no build)")
-            results.append(False)
+            print(f"FAIL {' '.join(args.test)} with the rl_l1 and rl_l2_bank netlists (no build)")
+            results += [False] * len(args.test)
 
     for design, ok, reason in resets.result():
         print(f"{'PASS' if ok else 'FAIL'} reset from X, {design} netlist{': ' + reason if reason else ''}",
