@@ -92,7 +92,9 @@ branches or on any failing test (`make test` runs the same suites without
 coverage). Verilator 5.052,
 slang, Yosys with `read_slang`, SymbiYosys with Yices and ABC, `verilator_coverage` and Python 3.11
 are expected on the machine. `make model` runs the Rumur models (Debian package `rumur`) and
-`make synth` the OpenROAD flow (`FLOW_HOME`), both outside CI.
+`make synth` the OpenROAD flow (`FLOW_HOME`), both outside CI. `make netlist`,
+also outside CI, brings the synthesized tile and bank out of reset from unknown
+state in Icarus and runs top-level tests with both netlists in Verilator.
 
 ## Measured results
 
