@@ -1399,10 +1399,11 @@ Netlist checks
 ``make netlist`` runs outside CI and checks the synthesized netlists of one
 tile and one bank, as ``make synth SYN_DESIGN=rl_l1`` and ``make synth
 SYN_DESIGN=rl_l2_bank`` leave them (``1_2_yosys.v``, before placement). It
-needs ``FLOW_HOME`` for the ASAP7 cell models, and it fails when a netlist or
-the cell models are missing. ``NETLIST_L1_BUILD`` and ``NETLIST_BANK_BUILD``
+needs ``FLOW_HOME`` for the ASAP7 cell models and Liberty files, and it fails
+when a netlist, the cell models or the Liberty files are missing. ``NETLIST_L1_BUILD`` and ``NETLIST_BANK_BUILD``
 name the ORFS work folders of the two runs (``SYN_BUILD`` by default), and
-``NETLIST_TEST`` the top-level test (``test_l1_hit_miss`` by default).
+``NETLIST_TEST`` the top-level tests (``test_l1_hit_miss`` and
+``test_random_seed1`` by default).
 
 ``dv/netlist/run.py`` prepares the build folder and leaves the design as it
 is. It copies each netlist with ``nl_`` before every module name, so that its
@@ -1430,9 +1431,9 @@ Two checks follow.
   because the run would then not have started from unknown state. With reset
   never asserted, every control output of the tile stayed unknown and the
   check failed, which we tried once.
-* One top-level test. Verilator builds the top-level testbench with tile 0
+* Top-level tests. Verilator builds the top-level testbench with tile 0
   and bank 0 replaced by their netlists and the same options as ``make test``,
-  and runs the test with the usual scoreboard and checks. Only the
+  and runs the tests with the usual scoreboard and checks. Only the
   testbench wrapper's signals are made public, because the runner's
   ``--public-flat-rw`` would keep every net of the netlists. Verilator did
   not finish elaborating the top with the 360,000 cell instances of the two
@@ -1447,7 +1448,7 @@ Two checks follow.
   optimization, which took about a fifth of the time of ``-Os``.
 
 The target prints one line per check and a closing line ``N passed, N
-failed``. ``NETLIST_TEST`` can name several tests.
+failed``.
 
 .. list-table:: Netlist checks of the current RTL
    :header-rows: 1
@@ -1457,7 +1458,7 @@ failed``. ``NETLIST_TEST`` can name several tests.
    * - Reset from unknown state, ``rl_l1`` (145,080 cells, 28 macros)
      - Pass. 5 of the 7 control outputs were unknown before the first edge,
        and none from the second edge in reset to 200 cycles after it
-   * - Reset from unknown state, ``rl_l2_bank``
+   * - Reset from unknown state, ``rl_l2_bank`` (219,492 cells, 39 macros)
      - Pass. All 21 control outputs were unknown before the first edge, and
        none afterwards
    * - ``test_l1_hit_miss`` and ``test_random_seed1`` with both netlists
