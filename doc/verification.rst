@@ -1462,14 +1462,14 @@ failed``.
      - Pass. All 21 control outputs were unknown before the first edge, and
        none afterwards
    * - ``test_l1_hit_miss`` and ``test_random_seed1`` with both netlists
-     - Pass, 7 s and 151 s
+     - Pass, 5 s and 120 s
    * - ``test_bypass_loads``, ``test_scoped_requests``,
        ``test_atomic_operations``, ``test_partial_store_full_read``,
        ``test_first_cycle_after_reset``, ``test_reset_mshr_full`` and
        ``test_axi_read_error`` with both netlists
      - Pass
 
-The reset checks were run by ``make netlist``. The top-level tests ran on a
-build made by the same steps of ``dv/netlist/run.py``, called one by one,
-where Verilator took 13 minutes and the unoptimized C++ compile 12 minutes
-with two jobs on a loaded machine.
+The first four rows are one run of ``make netlist`` with ``JOBS=2``, which
+took 26 minutes on a loaded machine, most of it in Verilator and the C++
+compile. The other tests ran by hand on an earlier build made by the same
+steps of ``dv/netlist/run.py``.
