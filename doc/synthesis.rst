@@ -178,7 +178,7 @@ Netlist simulation
 ``make netlist`` simulates the netlists of a tile and a bank (``1_2_yosys.v``
 of ``make synth SYN_DESIGN=rl_l1`` and ``make synth SYN_DESIGN=rl_l2_bank``)
 with the ASAP7 cell models of ``FLOW_HOME``. It brings each netlist out of
-reset from unknown state in Icarus and runs one top-level test with tile 0 and
+reset from unknown state in Icarus and runs top-level tests with tile 0 and
 bank 0 replaced by their netlists. It takes the netlists from the ORFS work
 folders named by ``NETLIST_L1_BUILD`` and ``NETLIST_BANK_BUILD`` (both
 ``SYN_BUILD`` by default, where the two runs can share one folder) and fails

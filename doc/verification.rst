@@ -1469,7 +1469,7 @@ failed``.
        ``test_axi_read_error`` with both netlists
      - Pass
 
-The first four rows are one run of ``make netlist`` with ``JOBS=2``, which
+The first three rows are one run of ``make netlist`` with ``JOBS=2``, which
 took 26 minutes on a loaded machine, most of it in Verilator and the C++
 compile. The other tests ran by hand on an earlier build made by the same
 steps of ``dv/netlist/run.py``.
