@@ -478,6 +478,57 @@ acknowledgment. ``test_target_fence_latency`` records the worst delay as an
 upper-bound target figure once 500 trials were counted, and the log also shows
 how often each delay occurred.
 
+L1 hits across releases
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_release_hits.py`` checks that a parked release leaves the rest of its
+CU's L1 in place. The ports do not say whether a load hit, so we tell it in two
+ways. The first is by data. Another CU rewrites a line that a CU holds in its
+L1, and we wait for the acknowledgment, so from then on the L2 holds the new
+bytes. A workgroup load of the holding CU that returns other bytes in every
+sector it asked for can only have read its L1, and a load that went to the L2
+returns the rewrite. The second is by latency. A load that goes to the L2
+passes at least the tile's P0 and P1, two crossbar cycles each way (Crossbar,
+Timing rules), the bank's P0 to P4, the tile's fill register and the CU port
+register, so it answers 11 or more cycles after acceptance. A load answered
+within 10 cycles must have hit. A hit that waits for a busy port takes
+longer and counts as a miss, so the latency count is a lower bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_parked_release_keeps_hits``
+     - Twelve rounds. Every CU fills 24 lines into its L1, and the next CU
+       rewrites them. In four rounds a warp of each CU then sends a window
+       store and a store-release or release atomic of any scope to a fifth
+       line while the host holds its write responses, so the release stays
+       parked. In four rounds the release has nothing to wait for, and four
+       rounds have no release. Then every CU loads each of its 24 lines once,
+       with random sector masks and a few loads of the release's line between
+       them. Every load of the 24 lines must hit by data, no release may
+       answer while the host holds the write response of its older store,
+       and no load that read the L2 may answer within 10 cycles. The log
+       shows the hits of each kind of round and the latency of hits and
+       misses
+   * - ``test_release_mix_hit_rate``
+     - Every CU sends 1,500 requests over 16 shared lines from 16 warps: 55%
+       workgroup loads, 20% one-sector stores and 25% one-sector
+       store-releases of any scope. Then the same stream over 16 other lines
+       with relaxed stores in place of the store-releases. The log shows the
+       workgroup loads answered within 10 cycles in both. The scoreboard
+       checks every value, and the test has no bound of its own
+
+In a run of ``make test`` on the design where a parked release clears the
+whole L1 (see the README's known issues), ``test_parked_release_keeps_hits``
+fails: 0 of 768 loads hit in the rounds with a release and 384 of 384 in the
+rounds without, and the shortest latency of a load that read the L2 was 20
+cycles. It is listed in
+``dv/cocotb/known_failures.txt``. In the same run, 0.9% of the workgroup loads
+of the release mix were answered within 10 cycles, against 39.4% with relaxed
+stores only.
+
 System-scope tests
 ~~~~~~~~~~~~~~~~~~
 
@@ -1007,6 +1058,17 @@ leaves host memory unchanged, so only the L2 holds the written bytes.
    * - ``test_counter_coherent_read``
      - High words return the shadow taken with the last low read, and two
        reads of ``CYCLES`` differ by the cycles between their setup cycles
+   * - ``test_cycles_after_reset``
+     - ``CYCLES`` read twelve times after each of three resets, the first
+       read in cycle 0 or 1 and the others 0 to 200 cycles apart. Each read
+       must return exactly one less than the edges that sampled reset
+       released before its setup cycle
+   * - ``test_release_wait_freeze``
+     - A release fence behind a window store whose write response the host
+       holds for 150 cycles sets ``RELEASE_WAIT_MAX``. With ``FREEZE`` set, a
+       fence and a store-release that wait about 400 cycles leave it
+       unchanged, and it is still unchanged once ``FREEZE`` is cleared. A
+       release that then waits about 280 cycles sets it again
    * - ``test_dr10_window_move``
      - Design-review finding 10, both ways. A window line with a
        write-through is left behind by a move of the window: a load must
@@ -1048,9 +1110,8 @@ Some rules cannot be seen at the ports, or only loosely:
   check that ``RELEASE_WAIT_MAX`` lies between the longest wait of a release
   for its warp's older acknowledgments, less 8 cycles for the path into the
   engine, and the longest time from acceptance to response of any release.
-  Whether ``FREEZE`` holds it is not specified, so it is not checked.
-* Whether the cycle that first samples reset released counts in ``CYCLES``
-  is not specified, so the first read after reset may be one lower.
+  The same bounds judge the waits of ``test_release_wait_freeze``, so a
+  frozen wait is told apart only because it is longer than every wait taken.
 * ``SCRUB_STATUS`` bit 8 and a sweep's length are only logged.
 
 Formal proofs
@@ -1477,3 +1538,84 @@ so the store is found malformed only at its second beat, at 96 different
 offsets in each port's request stream. ``test_fill_store_meets_fetch`` sends
 stores of two CUs to a line 0 to 119 cycles after a device load that misses on
 it, at 40-cycle latency, and reads every line back.
+
+Netlist checks
+--------------
+
+``make netlist`` runs outside CI and checks the synthesized netlists of one
+tile and one bank, as ``make synth SYN_DESIGN=rl_l1`` and ``make synth
+SYN_DESIGN=rl_l2_bank`` leave them (``1_2_yosys.v``, before placement). It
+needs ``FLOW_HOME`` for the ASAP7 cell models and Liberty files, and it fails
+when a netlist, the cell models or the Liberty files are missing. ``NETLIST_L1_BUILD`` and ``NETLIST_BANK_BUILD``
+name the ORFS work folders of the two runs (``SYN_BUILD`` by default), and
+``NETLIST_TEST`` the top-level tests (``test_l1_hit_miss`` and
+``test_random_seed1`` by default).
+
+``dv/netlist/run.py`` prepares the build folder and leaves the design as it
+is. It copies each netlist with ``nl_`` before every module name, so that its
+modules never meet the RTL modules of the same name, and it copies the RTL
+source of ``rl_l1`` (``rl_l2_bank``) with the module renamed to ``rl_l1_rtl``
+(``rl_l2_bank_rtl``). A module with the original name and header then
+instantiates the netlist where ``CU`` (``BANK``) is 0, the value the netlist
+was synthesized with, and the renamed RTL everywhere else. It stops the build
+if any other parameter differs from the value the netlist was built with. The
+macros get simulation models with the pins of their Liberty views
+(``dv/netlist/rl_macro_models.v``). Their read data are unknown in every cycle
+that follows no read, which is all the RAM wrappers promise.
+
+Two checks follow.
+
+* Reset from unknown state. Icarus runs each netlist alone with the ASAP7
+  cell models (``*RVT*.v`` and ``empty.v``) and every register and macro row
+  unknown. All inputs are held at zero through 8 cycles of reset, then the
+  ready inputs go high, and the tile's ``i_init_done`` 66 cycles later. The
+  harness samples the control outputs (every valid and ready, and the room,
+  done, busy, held and request flags, listed in the script) half a cycle
+  after each edge, from the second edge in reset to 200 cycles after it. One
+  unknown bit fails the check. The harness also counts the control outputs
+  that are unknown before the first edge, and it fails when there are none,
+  because the run would then not have started from unknown state. With reset
+  never asserted, every control output of the tile stayed unknown and the
+  check failed, which we tried once.
+* Top-level tests. Verilator builds the top-level testbench with tile 0
+  and bank 0 replaced by their netlists and the same options as ``make test``,
+  and runs the tests with the usual scoreboard and checks. Only the
+  testbench wrapper's signals are made public, because the runner's
+  ``--public-flat-rw`` would keep every net of the netlists. Verilator did
+  not finish elaborating the top with the 360,000 cell instances of the two
+  netlists in 30 minutes, so Yosys first replaces every cell by its logic,
+  taken from the function of the cell in the ASAP7 Liberty files (typical
+  corner), inside the netlist's own modules. The flip-flops come from
+  ``dv/netlist/rl_asap7_flops.v``, because the library's Verilog flip-flops
+  load through nets that only their specify blocks drive, and Verilator
+  ignores specify blocks. Both netlists use one flip-flop cell
+  (``DFFHQx4``), and the mapping fails on a netlist with a sequential cell
+  that the file lacks. The C++ of this build is compiled without
+  optimization, which took about a fifth of the time of ``-Os``.
+
+The target prints one line per check and a closing line ``N passed, N
+failed``.
+
+.. list-table:: Netlist checks of the current RTL
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - Reset from unknown state, ``rl_l1`` (145,080 cells, 28 macros)
+     - Pass. 5 of the 7 control outputs were unknown before the first edge,
+       and none from the second edge in reset to 200 cycles after it
+   * - Reset from unknown state, ``rl_l2_bank`` (219,492 cells, 39 macros)
+     - Pass. All 21 control outputs were unknown before the first edge, and
+       none afterwards
+   * - ``test_l1_hit_miss`` and ``test_random_seed1`` with both netlists
+     - Pass, 5 s and 120 s
+   * - ``test_bypass_loads``, ``test_scoped_requests``,
+       ``test_atomic_operations``, ``test_partial_store_full_read``,
+       ``test_first_cycle_after_reset``, ``test_reset_mshr_full`` and
+       ``test_axi_read_error`` with both netlists
+     - Pass
+
+The first three rows are one run of ``make netlist`` with ``JOBS=2``, which
+took 26 minutes on a loaded machine, most of it in Verilator and the C++
+compile. The other tests ran by hand on an earlier build made by the same
+steps of ``dv/netlist/run.py``.
