@@ -16,6 +16,9 @@ MINIMUM = 90.0
 BRANCH_KINDS = ("if", "else", "elsif", "cond_then", "cond_else", "case")
 INFO_IGNORED = ("TN", "BRDA", "BRF", "BRH", "LF", "LH", "FNF", "FNH", "FN", "FNDA")
 RANGE = re.compile(r"^(\d+)(?:-(\d+))?$")
+# A labelled cover property; the label may sit on the line above
+COVER = re.compile(r"(?:\b(\w+)\s*:\s*)?\bcover\s+property\b")
+TESTBENCH_LIST = ROOT / "dv" / "rtl_tb.f"
 CONSTRUCT = re.compile(r"^(\d+):(\w+)$")
 
 
@@ -175,6 +178,50 @@ def rtl_files():
     return names
 
 
+def source_list(path):
+    names = []
+    for text in path.read_text().splitlines():
+        text = text.split("#", 1)[0].split("//", 1)[0].strip()
+        if text:
+            names.append(text)
+    return names
+
+
+def declared_covers():
+    """Cover points written in the RTL and top-level testbench sources, as (file, label) to
+    line. Every cover property must carry a label, because the label names its point."""
+    declared = {}
+    for name in source_list(ROOT / "rtl" / "rl.f") + source_list(TESTBENCH_LIST):
+        path = ROOT / name
+        if not path.is_file():
+            raise ReportError(f"no source file {name}")
+        text = path.read_text()
+        # Comments out, line breaks kept
+        text = re.sub(r"/\*.*?\*/", lambda found: "\n" * found.group(0).count("\n"), text, flags=re.DOTALL)
+        text = re.sub(r"//[^\n]*", "", text)
+        for found in COVER.finditer(text):
+            line = text.count("\n", 0, found.start(0) if not found.group(1) else found.start(1)) + 1
+            if not found.group(1):
+                raise ReportError(f"{name} line {line}: cover property without a label")
+            if (name, found.group(1)) in declared:
+                raise ReportError(f"{name} line {line}: cover label {found.group(1)} used twice")
+            declared[(name, found.group(1))] = line
+    return declared
+
+
+def test_covers(folder):
+    """Cover point counts of each test's own data file under folder, as test to (file, label)
+    to count."""
+    counts = {}
+    for data in sorted(folder.glob("*/coverage.dat")):
+        per_test = defaultdict(int)
+        for name, coverage in read_data(data).items():
+            for (_, label), count in coverage.covers.items():
+                per_test[(name, label)] += count
+        counts[data.parent.name] = per_test
+    return counts
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -197,6 +244,8 @@ def main():
     parser.add_argument("--exclusions", default=EXCLUSIONS, type=Path)
     parser.add_argument("--minimum", default=MINIMUM, type=float, help="percent for lines and branches")
     parser.add_argument("--uncovered", action="store_true", help="list uncovered lines and branches")
+    parser.add_argument("--tests", type=Path, help="folder of per-test folders with coverage.dat, "
+                        "to name the tests that hit each cover point")
     args = parser.parse_args()
 
     try:
@@ -206,6 +255,8 @@ def main():
         files = read_data(args.data)
         info_lines = read_info_lines(args.info)
         exclusions = read_exclusions(args.exclusions)
+        declared = declared_covers()
+        per_test = test_covers(args.tests) if args.tests else {}
     except (ReportError, OSError, ValueError) as error:
         print(f"coverage: {error}")
         print("coverage: FAIL")
@@ -262,19 +313,34 @@ def main():
         if row.lines + row.branches == 0:
             problems.append(f"exclusion row {row.row} ({row.path} {place}) matches no point")
 
-    # Cover points
+    # Cover points: every declared one must be in the data and hit. Points of one label are
+    # added over their instances and generate iterations.
     print()
-    covers = {(name, line, label): count for name, coverage in files.items()
-              for (line, label), count in coverage.covers.items()}
-    if covers:
-        unhit = [key for key, count in covers.items() if count == 0]
-        print(f"Cover points: {len(covers) - len(unhit)} of {len(covers)} hit")
-        for key in sorted(covers):
-            print(f"  {key[0]}:{key[1]} {key[2]}: {covers[key]}")
-        if unhit:
-            problems.append(f"{len(unhit)} cover points never hit")
-    else:
-        print("Cover points: the RTL and the testbenches have none")
+    hits = defaultdict(int)
+    for name, coverage in files.items():
+        for (_, label), count in coverage.covers.items():
+            hits[(name, label)] += count
+    unknown = sorted(key for key in hits if key not in declared)
+    missing_covers = sorted(key for key in declared if key not in hits)
+    unhit = sorted(key for key in declared if key in hits and hits[key] == 0)
+    print(f"Cover points: {len(declared) - len(missing_covers) - len(unhit)} of {len(declared)} hit")
+    for key in sorted(declared, key=lambda item: (item[0], declared[item])):
+        count = hits.get(key)
+        shown_count = "no data" if count is None else str(count)
+        print(f"  {key[0]}:{declared[key]} {key[1]}: {shown_count}")
+        if per_test and count:
+            by_test = sorted(((tally.get(key, 0), test) for test, tally in per_test.items() if tally.get(key)),
+                             reverse=True)
+            print("    " + ", ".join(f"{test} {number}" for number, test in by_test))
+    for key in unknown:
+        print(f"  {key[0]} {key[1]}: {hits[key]} (not declared in the source lists)")
+    if not declared:
+        problems.append("the RTL and the top-level testbench declare no cover point")
+    if missing_covers:
+        problems.append(f"{len(missing_covers)} cover points have no data: "
+                        + " ".join(label for _, label in missing_covers))
+    if unhit:
+        problems.append(f"{len(unhit)} cover points never hit: " + " ".join(label for _, label in unhit))
 
     if args.uncovered:
         print()

@@ -110,7 +110,7 @@ def main():
           flush=True)
 
     report = subprocess.run([sys.executable, str(HERE / "report.py"), "--info", str(info), "--data", str(merged),
-                             "--uncovered"], cwd=ROOT, check=False)
+                             "--tests", str(build / "top" / "tests"), "--uncovered"], cwd=ROOT, check=False)
     if report.returncode != 0:
         problems.append("the report failed")
     for problem in problems:
