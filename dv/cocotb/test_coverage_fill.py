@@ -4,8 +4,10 @@ import cocotb
 
 from rl_env import Env, line_of, load, store
 from rl_types import LINE_BYTES, N_CU, N_WARP, SECTOR_BYTES, Scope
+from test_top import FULL_LINE, l2_set_mates
 
 SECTOR_MASK = (1 << SECTOR_BYTES) - 1
+L2_WAYS = 16
 
 
 async def setup(dut, seed, latency=0):
@@ -74,5 +76,40 @@ async def test_fill_store_meets_fetch(dut):
         env.submit(3, load(rng.randrange(N_WARP), line, scope=Scope.DEVICE))
         await env.drain()
 
+    await check_loads_of(env, lines)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_fill_writeback_buffer_full(dut):
+    """Full-line stores make every way of one L2 set dirty. Then, at 200-cycle latency,
+    the four ports miss on eight more lines of that set at once, so eight dirty victims
+    need the bank's four write-back entries while the first write responses are still
+    200 cycles away. DRAM must end with the stored data of every line that was written
+    back, and every line reads back through the scoreboard."""
+    env = await setup(dut, 303, latency=20)
+    rng = env.rng
+    base = line_of(0xA000)
+    lines = [base] + l2_set_mates(base, L2_WAYS + 7)
+    env.fill_random(lines)
+    dirty, missing = lines[:L2_WAYS], lines[L2_WAYS:]
+
+    stored = {}
+    for index, line in enumerate(dirty):
+        stored[line] = rng.randbytes(LINE_BYTES)
+        env.submit(index % N_CU, store(index % N_WARP, line, FULL_LINE, stored[line]))
+    await env.drain()
+
+    env.set_latency(200)
+    for index, line in enumerate(missing):
+        env.submit(index % N_CU, load(rng.randrange(N_WARP), line, scope=Scope.DEVICE))
+    await env.drain()
+    await env.cycles(600)
+
+    written_back = [line for line in dirty if env.monitor.writes_of(line)]
+    assert len(written_back) >= len(missing), f"only {len(written_back)} dirty lines were written back"
+    for line in written_back:
+        assert env.read_line(line) == stored[line], f"DRAM line {line:#x} differs from its stores"
+    env.set_latency(20)
     await check_loads_of(env, lines)
     await env.finish()

@@ -31,6 +31,9 @@ PAD_WARPS = tuple(range(36, 40))
 HOLD_CYCLES = (150, 450)
 EPISODES = 32
 STALL_STREAK = 40
+# Beats that the crossbar queue of one source and bank holds
+SOURCE_QUEUE_BEATS = 4
+FULL_QUEUE_EPISODES = 12
 CONGEST_TIMEOUT = 3000
 
 FENCE_LATENCY_LIMIT = 4
@@ -1037,23 +1040,27 @@ async def test_dr03_fence_blocks_younger(dut):
     test.report("fence blocks younger")
 
 
-@cocotb.test()
-async def test_release_behind_full_bank_queue(dut):
-    env = await setup(dut, 504, latency=40)
-    test = Directed(env, 0xD4)
+async def release_behind_congested_bank(dut, seed, tag, count, full_queue):
+    """A store-release waits behind older stores of its warp at bank 0 while younger stores
+    of the warp go to other banks. With full_queue the warp sends as many one-beat stores to
+    bank 0 as the crossbar queue of its tile and bank 0 holds, so that queue is full."""
+    env = await setup(dut, seed, latency=40)
+    test = Directed(env, tag)
     rng = test.rng
     random_timing(env, pauses=0.05, gaps=0.1, latency=(20, 60))
 
     async def instance(plan):
         index, producer, consumer = plan["index"], plan["cu"], plan["partner"]
         warp = rng.randrange(16)
-        data = [test.lines.word(0, rng) for _ in range(rng.choice((1, 2)))]
+        older = SOURCE_QUEUE_BEATS if full_queue else rng.choice((1, 2))
+        data = [test.lines.word(0, rng) for _ in range(older)]
         flag = test.free_word()
         younger = [test.free_word() for _ in range(rng.randint(3, 8))]
         second = test.free_word()
         values = {word: test.nonces.next() for word in data + [flag, second] + younger}
 
-        test.pad(producer, 2 - len(data))
+        if not full_queue:
+            test.pad(producer, 2 - len(data))
         for word in data:
             env.submit(producer, word_store(warp, word, values[word], rng.choice(SCOPES)))
         scope = rng.choice(SCOPES)
@@ -1084,9 +1091,19 @@ async def test_release_behind_full_bank_queue(dut):
         test.seen[f"store-release {SCOPE_TAGS[scope]}"] += 1
         test.seen["younger stores passed"] += len(passing)
 
-    await episodes(test, EPISODES, instance, hold=(300, 500))
+    await episodes(test, count, instance, hold=(300, 500))
     await env.finish()
-    test.report("release behind a full bank queue")
+    test.report("release behind a full " + ("source queue" if full_queue else "bank queue"))
+
+
+@cocotb.test()
+async def test_release_behind_full_bank_queue(dut):
+    await release_behind_congested_bank(dut, 504, 0xD4, EPISODES, full_queue=False)
+
+
+@cocotb.test()
+async def test_release_behind_full_source_queue(dut):
+    await release_behind_congested_bank(dut, 510, 0xDA, FULL_QUEUE_EPISODES, full_queue=True)
 
 
 # Load buffering with the older load stuck in front of a congested bank
