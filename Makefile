@@ -15,12 +15,40 @@ TOP        := rl_top
 
 all: ci
 
-# Checks that do not share a build run side by side. The coverage target runs
-# every unit suite and the top-level suite on coverage builds, so it is the
-# test step of CI as well.
+# Checks that do not share a build run side by side, then the planted faults
+# and coverage one after the other, each spreading its simulations over JOBS.
+# The coverage target runs every unit suite and the top-level suite on
+# coverage builds, so it is the test step of CI as well. Every step runs even
+# when an earlier one failed, and is stopped after CI_STEP_LIMIT seconds. The
+# summary at the end gives each step's wall-clock time and result.
+CI_FIRST      := lint elab test-model formal
+CI_LAST       := mutants coverage
+CI_TIMES       = $(BUILD)/ci/times.tsv
+CI_STEP_LIMIT ?= 5400
+
 ci:
-	$(MAKE) -j4 lint elab test-model formal
-	$(MAKE) mutants coverage
+	@mkdir -p $(BUILD)/ci
+	@rm -f $(CI_TIMES)
+	@start=$$(date +%s); status=0; \
+	$(MAKE) -k -j$(words $(CI_FIRST)) $(addprefix ci-step-,$(CI_FIRST)) || status=1; \
+	$(MAKE) -k $(addprefix ci-step-,$(CI_LAST)) || status=1; \
+	echo; echo "CI steps, wall-clock seconds ($(words $(CI_FIRST)) first steps side by side, JOBS=$(JOBS))"; \
+	for step in $(CI_FIRST) $(CI_LAST); do \
+	  line=$$(grep "^$$step	" $(CI_TIMES) || true); \
+	  if [ -z "$$line" ]; then printf '  %-12s %7s  %s\n' $$step - "not run"; status=1; continue; fi; \
+	  seconds=$$(echo "$$line" | cut -f2); code=$$(echo "$$line" | cut -f3); \
+	  case $$code in 0) result=pass;; 124) result="FAIL (stopped at $(CI_STEP_LIMIT) s)"; status=1;; \
+	    *) result="FAIL (exit $$code)"; status=1;; esac; \
+	  printf '  %-12s %7s  %s\n' $$step $$seconds "$$result"; \
+	done; \
+	printf '  %-12s %7s  %s\n' total $$(( $$(date +%s) - start )) $$([ $$status -eq 0 ] && echo pass || echo FAIL); \
+	exit $$status
+
+ci-step-%:
+	@start=$$(date +%s); code=0; \
+	timeout $(CI_STEP_LIMIT) $(MAKE) $* || code=$$?; \
+	printf '%s\t%s\t%s\n' $* $$(( $$(date +%s) - start )) $$code >> $(CI_TIMES); \
+	exit $$code
 
 help:
 	@echo "make lint | elab | test | ci | model"
@@ -140,7 +168,7 @@ mutants:
 
 # SymbiYosys proofs of dv/formal, outside CI: a failed, errored, undecided or
 # timed-out proof fails the target
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(JOBS)
 
 .PHONY: formal
 formal:
