@@ -36,6 +36,7 @@ a test failed, no test ran or the simulator left no results file.
 """
 
 import argparse
+import os
 import sys
 import xml.etree.ElementTree as ElementTree
 from dataclasses import dataclass, field
@@ -44,6 +45,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 UNIT_DIR = ROOT / "dv" / "unit"
 BASE_BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+# Verilator threads for a large unit, at most four and no more than the machine has
+VERILATOR_JOBS = ["-j", str(min(4, len(os.sched_getaffinity(0))))]
 # With --coverage the simulator leaves coverage.dat in the build folder
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 

@@ -5,7 +5,7 @@ import sys
 from pathlib import Path
 
 sys.path.append(str(Path(__file__).resolve().parents[1]))
-from runner import Unit, main  # noqa: E402
+from runner import VERILATOR_JOBS, Unit, main  # noqa: E402
 
 UNIT = Unit(
     name="l2_mshr",
@@ -19,7 +19,7 @@ UNIT = Unit(
         "dv/unit/l2_mshr/tb_l2_mshr.sv",
     ],
     tests=["test_l2_mshr"],
-    build_args=["-Wno-fatal", "-O2", "-j", "4"],
+    build_args=["-Wno-fatal", "-O2", *VERILATOR_JOBS],
     seed=1,
 )
 
