@@ -430,6 +430,11 @@ from stalling. The hold is released after a random 150 to 450 cycles (300 to
        younger stores of its warp go to other banks, sometimes followed by a
        second store-release. Every younger store is acknowledged before the
        bank is released, and a CU that acquires the flag sees the stuck stores
+   * - ``test_release_behind_full_source_queue``
+     - The same with four one-beat stores of the warp to bank 0 and no other
+       request of its CU there, so the crossbar queue from its tile to bank 0
+       is full while the store-release waits and the younger stores pass,
+       twelve episodes
    * - ``test_lb_congested_older_load``
      - Load buffering with the older load stuck in the loader's queue to bank
        0, ordered by a store-release or a release or acq_rel fence. The other
@@ -1250,8 +1255,8 @@ test and every top-level test, and merges the ``coverage.dat`` file of each
 simulation with ``verilator_coverage``. The merged data, its lcov form and the
 annotated sources are left in ``build/coverage``. ``dv/coverage/report.py``
 then counts the files under ``rtl`` only and prints a table per file, the
-exclusions and the lines and branches that no test reached. It runs outside
-CI and takes 20 to 40 minutes with three jobs (``COVERAGE_JOBS``).
+exclusions, the cover points and the lines and branches that no test
+reached. It is the test step of ``make ci`` (see CI time).
 
 A line counts as covered when any Verilator point on it was hit: a statement
 block, an arm of an ``if``, a ``?:`` or a ``case``. The branches are the
@@ -1260,14 +1265,14 @@ arms of every ``?:`` and every ``case`` arm. Counts are added over every
 instance, parameter set and testbench, so a branch taken in one bank or in one
 unit testbench is covered. Continuous assignments and concurrent assertions
 carry no points, and toggles and expression terms are not measured. Each
-``cover property`` of the RTL or of a testbench is a cover point and must be
-hit. There are none at present, and the report says so.
+``cover property`` of the RTL or of the top-level testbench is a cover point
+and must be hit (see Cover points).
 
 The target fails when lines or branches are under 90%, when a top-level test
 or a unit left no data, when a file with procedural code has no points, when a
 line of the data, the lcov file or the exclusion list cannot be read, when an
-exclusion matches nothing or when a suite fails. The figures are printed in
-every case.
+exclusion matches nothing, when a cover point has no data or a count of 0, or
+when a suite fails. The figures are printed in every case.
 
 .. list-table::
    :header-rows: 1
@@ -1330,4 +1335,9 @@ with two-beat stores whose second beat writes a byte outside the sector mask,
 so the store is found malformed only at its second beat, at 96 different
 offsets in each port's request stream. ``test_fill_store_meets_fetch`` sends
 stores of two CUs to a line 0 to 119 cycles after a device load that misses on
-it, at 40-cycle latency, and reads every line back.
+it, at 40-cycle latency, and reads every line back. ``test_fill_writeback_buffer_full``
+makes all 16 ways of one L2 set dirty with full-line stores and then, at
+200-cycle latency, sends device loads of eight more lines of that set from the
+four ports at once. Eight dirty victims then need the bank's four write-back
+entries. Every line that was written back must hold its stored data in DRAM,
+and every line is read back.

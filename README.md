@@ -88,8 +88,10 @@ multiply driven net), the reference-model self-tests, the SymbiYosys proofs
 of `dv/formal` (`make formal`), the planted faults of `dv/mutants`, and
 `make coverage`, which runs every unit testbench and the top-level cocotb suite
 on Verilator coverage builds and fails below 90% of the RTL's lines or
-branches or on any failing test (`make test` runs the same suites without
-coverage). Verilator 5.052,
+branches, on a cover point that no test hit or on any failing test (`make
+test` runs the same suites without coverage). Every step runs even when an
+earlier one failed, and `make ci` ends with the wall-clock time and result of
+each step. Verilator 5.052,
 slang, Yosys with `read_slang`, SymbiYosys with Yices and ABC, `verilator_coverage` and Python 3.11
 are expected on the machine. `make model` runs the Rumur models (Debian package `rumur`) and
 `make synth` the OpenROAD flow (`FLOW_HOME`), both outside CI.
