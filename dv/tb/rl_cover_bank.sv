@@ -163,8 +163,10 @@ module rl_cover_bank
   default clocking @(posedge i_clk);
   endclocking
 
+  // The bank takes no crossbar request while fewer entries are free than
+  // the passes in flight could need, so this is the queue's full mark
   c_replay_queue_full :
-  cover property (disable iff (!i_rst_n) i_init_done && (i_replay_free == '0));
+  cover property (disable iff (!i_rst_n) i_init_done && (i_replay_free < RQ_CNT_W'(RQ_MARGIN)));
 
   c_wb_buffer_full :
   cover property (disable iff (!i_rst_n) i_init_done && !i_wb_free);
