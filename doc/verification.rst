@@ -1326,6 +1326,165 @@ row easy to spot.
        ``return`` after the return, so it reads zero. The arm is taken, because
        the ``?:`` inside it counts on every pass
 
+Cover points
+~~~~~~~~~~~~
+
+The cover points are the corner cases of the requirements and the other
+events of this plan that a test must reach at least once. They sit in three
+checker modules of the testbench, each bound into every instance of a design
+module with ``bind``, so the RTL carries none of them. The files are listed in
+``dv/rtl_tb.f``, so only the top-level testbench has them and only the
+top-level tests count for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Bound into
+     - Cover points
+   * - ``rl_cover_tile``
+     - ``rl_l1`` (four tiles)
+     - Acquires meeting fills, full MSHR files, L1 fill errors
+   * - ``rl_cover_bank``
+     - ``rl_l2_pipe`` (four banks)
+     - Full replay queue and write-back buffer, atomic forwarding, L2 fill
+       errors, a CAS meeting a partial victim, the generation wrap
+   * - ``rl_cover_top``
+     - ``rl_top``
+     - A release behind a full crossbar queue, the window change, the
+       generation advance, host write errors
+
+Verilator counts a cover point once for every clock edge at which its
+expression holds, outside reset unless the point is about reset, and adds the
+counts of every instance and generate iteration. ``get_coverage()`` reads 0 in
+Verilator, so ``dv/coverage/report.py`` takes the counts from the merged
+coverage data. It finds every labelled ``cover property`` in the files of
+``rtl/rl.f`` and ``dv/rtl_tb.f`` and fails when one of them has no data or a
+count of 0, or when a cover property has no label. For each point it prints
+the count and the top-level tests whose own data counts it, most hits first.
+
+The points read ports and internal signals through hierarchical paths, given
+below relative to the module they are bound into. Paths through
+``u_core.u_mshr`` reach the L1 MSHR file inside the L1 pipeline and must
+follow any change of the pipeline's instance tree. The internal signals read
+are those of ``rl_scope``, ``rl_l1_mshr`` (``match``, ``count_r``),
+``rl_xbar_req_bank`` and ``rl_l2_pipe`` (``p3_r``), so a change of their
+names breaks the build of the top-level testbench rather than a point.
+
+The hits are those of the named test alone, from coverage builds of the
+top-level testbench (``run_tests.py --coverage`` with the tests named). Other
+tests hit most points too, and the report lists them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Holds in a cycle when
+     - Signals read
+     - Test that hits it
+     - Hits
+   * - ``c_acquire_clear_meets_fill``
+     - An acquire clears the L1 (a device acquire fence answers, the response
+       of a device load-acquire leaves, or the generation advance of a system
+       acquire ends) while an MSHR still fetches a sector that is not yet
+       stale
+     - ``u_scope``: ``fence_rsp_valid_r``, ``fence_flash_r``, ``sys_done``,
+       ``beat_done``, ``beat_sys``. ``u_core.u_mshr``: ``o_active``,
+       ``o_pending``, ``o_stale``
+     - ``test_acquire_during_fill``
+     - 891
+   * - ``c_acquire_load_meets_fill``
+     - A device or system load-acquire (its warp has an acquire outstanding)
+       passes P1 and invalidates a sector that an MSHR of its line still
+       fetches
+     - ``u_scope.acq_valid_r``. ``u_core.u_mshr``: ``i_inval``, ``i_warp``,
+       ``i_sectors``, ``match``, ``o_pending``, ``o_stale``
+     - ``test_acquire_during_fill``
+     - 371
+   * - ``c_release_behind_full_queue``
+     - A store of warp w is accepted at CU port c while a store-release of w
+       is parked in tile c with stores of its epoch unacknowledged, and the
+       crossbar queue from c to some bank is full with a store of w in that
+       epoch at its head
+     - ``i_cu_req_valid``, ``o_cu_req_ready``, ``i_cu_req_warp``,
+       ``i_cu_req_op``. ``g_tile[c].u_l1.u_scope``: ``parked``,
+       ``park_epoch_r``, ``count_zero``. ``u_xbar.g_req_bank[b].u_req_bank``:
+       ``queue_full``, ``queue_head``
+     - ``test_release_behind_full_source_queue``
+     - 197
+   * - ``c_cas_meets_partial_victim``
+     - A CAS that the bank has taken and not yet answered is for a sector
+       that is only partly valid in a dirty victim of its line, which waits in
+       the write-back buffer for its write response
+     - ``i_req_valid``, ``o_req_ready``, ``i_req``, ``o_rsp_valid``,
+       ``o_rsp``, ``o_wb_data_valid``, ``o_wb_data``, ``i_wb_release_valid``,
+       ``i_wb_release_idx``
+     - ``test_atomic_cas_dirty_partial_evict``
+     - 722
+   * - ``c_gen_wrap_stale_line``
+     - After the generation seen by the bank moved from 15 to 0, and before
+       it moves again, a scrub pass clears a window line of an older
+       generation
+     - ``i_gen``, ``p3_r``
+     - ``test_window_disable_under_traffic``
+     - 26
+   * - ``c_gen_advance_waits``
+     - A system acquire's generation advance waits because the next value has
+       not been swept yet
+     - ``u_sys.u_gen.o_advance_wait``
+     - ``test_generation_wrap_late_fill``
+     - 1,181
+   * - ``c_mshr_full_merges_full``
+     - All 32 MSHRs of a tile are in use and one of them has all eight merge
+       slots taken
+     - ``u_core.u_mshr``: ``o_active``, ``count_r``
+     - ``test_reset_mshr_full``
+     - 24
+   * - ``c_reset_mshr_full``
+     - Reset is asserted in that state
+     - ``i_rst_n``, and the signals above
+     - ``test_reset_mshr_full``
+     - 4
+   * - ``c_replay_queue_full``
+     - Fewer replay-queue entries are free than ``RQ_MARGIN`` (5), so the bank
+       takes no crossbar request
+     - ``o_init_done``, ``u_replay.o_free_count``
+     - ``test_release_behind_full_bank_queue``
+     - 17,997
+   * - ``c_wb_buffer_full``
+     - Every write-back entry of the bank is reserved or holds a victim
+     - ``o_init_done``, ``i_wb_free``
+     - ``test_fill_writeback_buffer_full``
+     - 409
+   * - ``c_atomic_forward``
+     - An atomic at P4 takes its old word from the result of the atomic just
+       ahead of it
+     - ``u_data.u_atom``: ``i_valid``, ``i_forward``
+     - ``test_dr05_atomic_forwarding``
+     - 1,594
+   * - ``c_l2_fill_error``
+     - A fill with a read error on one of its sectors enters the bank
+       pipeline
+     - ``i_fill_valid``, ``o_fill_ready``, ``i_fill``
+     - ``test_axi_read_error``
+     - 2
+   * - ``c_l1_fill_error``
+     - A fill with an error sector reaches an L1 MSHR
+     - ``u_core.u_mshr``: ``i_fill``, ``i_fill_err``
+     - ``test_axi_read_error``
+     - 2
+   * - ``c_window_change_under_traffic``
+     - A ``WIN_CTRL`` write is held while a bank reports window traffic in
+       flight
+     - ``u_sys``: ``i_window_hold``, ``i_window_busy``
+     - ``test_window_disable_under_traffic``
+     - 160
+   * - ``c_host_write_error``
+     - A host write response with SLVERR or DECERR is taken
+     - ``i_host_bvalid``, ``o_host_bready``, ``i_host_bresp``
+     - ``test_window_host_errors``
+     - 2
+
 Directed tests
 ~~~~~~~~~~~~~~
 
