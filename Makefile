@@ -32,7 +32,7 @@ ci:
 	@start=$$(date +%s); status=0; \
 	$(MAKE) -k -j$(words $(CI_FIRST)) $(addprefix ci-step-,$(CI_FIRST)) || status=1; \
 	$(MAKE) -k $(addprefix ci-step-,$(CI_LAST)) || status=1; \
-	echo; echo "CI steps, wall-clock seconds ($(words $(CI_FIRST)) first steps side by side, JOBS=$(JOBS))"; \
+	echo; echo "CI steps, wall-clock seconds ($(CI_FIRST) side by side, then the rest; JOBS=$(JOBS))"; \
 	for step in $(CI_FIRST) $(CI_LAST); do \
 	  line=$$(grep "^$$step	" $(CI_TIMES) || true); \
 	  if [ -z "$$line" ]; then printf '  %-12s %7s  %s\n' $$step - "not run"; status=1; continue; fi; \
