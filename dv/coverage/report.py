@@ -16,10 +16,11 @@ MINIMUM = 90.0
 BRANCH_KINDS = ("if", "else", "elsif", "cond_then", "cond_else", "case")
 INFO_IGNORED = ("TN", "BRDA", "BRF", "BRH", "LF", "LH", "FNF", "FNH", "FN", "FNDA")
 RANGE = re.compile(r"^(\d+)(?:-(\d+))?$")
-# A labelled cover property; the label may sit on the line above
+CONSTRUCT = re.compile(r"^(\d+):(\w+)$")
+
+# A cover property and its label, which may sit on the line above
 COVER = re.compile(r"(?:\b(\w+)\s*:\s*)?\bcover\s+property\b")
 TESTBENCH_LIST = ROOT / "dv" / "rtl_tb.f"
-CONSTRUCT = re.compile(r"^(\d+):(\w+)$")
 
 
 class ReportError(Exception):
