@@ -1500,3 +1500,105 @@ makes all 16 ways of one L2 set dirty with full-line stores and then, at
 four ports at once. Eight dirty victims then need the bank's four write-back
 entries. Every line that was written back must hold its stored data in DRAM,
 and every line is read back.
+
+CI time
+-------
+
+``make ci`` runs six steps. Lint, elab, the model self-tests and the formal
+proofs share no build, so they run side by side (``make -j4``). The planted
+faults and coverage follow, one after the other, because each of them spreads
+its own simulations over the machine. ``JOBS`` sets how many proofs, planted
+faults or simulations a step runs at once. It is ``nproc`` unless given on
+the command line, and ``FORMAL_JOBS`` and ``COVERAGE_JOBS`` follow it. The
+Verilator builds of the two large unit testbenches use up to four threads,
+never more than the machine has.
+
+Every step runs even when an earlier one failed, and each is stopped after
+``CI_STEP_LIMIT`` seconds (5,400 by default). The target ends with a table of
+the wall-clock time and result of each step, after a line that names the steps
+run side by side and ``JOBS``, and fails when any step failed, was stopped or
+did not run. This is the table of the run measured below:
+
+.. code-block:: text
+
+     lint             262  pass
+     elab             343  pass
+     test-model       116  pass
+     formal           680  pass
+     mutants         2285  pass
+     coverage         540  FAIL (exit 2)
+     total           3505  FAIL
+
+The steps and their own bounds are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Target
+     - Runs at once
+     - Own bound
+   * - Lint
+     - ``make lint``
+     - Verilator and slang on the simulation and synthesis builds, one after
+       the other
+     - none
+   * - Elab
+     - ``make elab``
+     - One Yosys run
+     - none
+   * - Model self-tests
+     - ``make test-model``
+     - One pytest run
+     - none
+   * - Formal
+     - ``make formal``
+     - ``FORMAL_JOBS`` proofs
+     - 600 s a proof
+   * - Planted faults
+     - ``make mutants``
+     - ``JOBS`` rows, each in its own copy with its own unit build
+     - 1,200 s a row
+   * - Coverage
+     - ``make coverage``
+     - ``COVERAGE_JOBS`` unit suites (one compile job each), then the
+       top-level build with ``COVERAGE_JOBS`` compile jobs, then
+       ``COVERAGE_JOBS`` top-level tests
+     - 900 s a top-level test
+
+One run of ``make ci JOBS=2`` gave the figures below. It ran on the shared
+machine of eight cores and 24 GiB while other sessions and a synthesis run
+kept the load average between 9 and 23, so every process had well under a
+core. CPU is user and system time of all processes of the step. The first four
+steps ran side by side, so only their sum is known. The coverage step did not
+finish. Its unit suites passed, and then the compile of the top-level coverage
+build was ended by a termination signal from outside the run about 50 s after
+it began, so no top-level test ran and the step failed, as the summary showed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall-clock (s)
+     - CPU (s)
+   * - Lint, elab, model self-tests and formal, side by side (262, 343, 116
+       and 680 s each)
+     - 680
+     - 626
+   * - Planted faults (35 rows run and killed, four not run as waived or
+       equivalent)
+     - 2,285
+     - 2,631
+   * - Coverage, unit suites (and the 50 s of the interrupted build)
+     - 485
+     - 739
+   * - Coverage, top-level build and tests
+     - not measured
+     - not measured
+
+Under the same conditions the top-level coverage build alone took about 15
+minutes with two compile jobs, in runs of a few top-level tests with
+``run_tests.py --coverage --jobs 2``. In the formal step the longest proofs
+were ``sys_gen_cover_small`` (479 s) and ``sys_gen_progress_small`` (441 s),
+within 130 s of the 600 s limit of a proof, so that limit may need to grow
+with the load of the machine or with more proofs.
