@@ -40,6 +40,11 @@ module rl_cover_top
 
   xreq_t head[N_BANK][N_CU];
 
+  // The bind below lists the tiles and banks one by one
+  if ((N_CU != 4) || (N_BANK != 4)) begin : g_size_check
+    $error("rl_cover_top: the bind lists four tiles and four banks");
+  end
+
   always_comb begin
     head[0] = i_head_bank0;
     head[1] = i_head_bank1;
