@@ -430,6 +430,11 @@ from stalling. The hold is released after a random 150 to 450 cycles (300 to
        younger stores of its warp go to other banks, sometimes followed by a
        second store-release. Every younger store is acknowledged before the
        bank is released, and a CU that acquires the flag sees the stuck stores
+   * - ``test_release_behind_full_source_queue``
+     - The same with four one-beat stores of the warp to bank 0 and no other
+       request of its CU there, so the crossbar queue from its tile to bank 0
+       is full while the store-release waits and the younger stores pass,
+       twelve episodes
    * - ``test_lb_congested_older_load``
      - Load buffering with the older load stuck in the loader's queue to bank
        0, ordered by a store-release or a release or acq_rel fence. The other
@@ -1462,8 +1467,8 @@ test and every top-level test, and merges the ``coverage.dat`` file of each
 simulation with ``verilator_coverage``. The merged data, its lcov form and the
 annotated sources are left in ``build/coverage``. ``dv/coverage/report.py``
 then counts the files under ``rtl`` only and prints a table per file, the
-exclusions and the lines and branches that no test reached. It runs outside
-CI and takes 20 to 40 minutes with three jobs (``COVERAGE_JOBS``).
+exclusions, the cover points and the lines and branches that no test
+reached. It is the test step of ``make ci`` (see CI time).
 
 A line counts as covered when any Verilator point on it was hit: a statement
 block, an arm of an ``if``, a ``?:`` or a ``case``. The branches are the
@@ -1472,14 +1477,14 @@ arms of every ``?:`` and every ``case`` arm. Counts are added over every
 instance, parameter set and testbench, so a branch taken in one bank or in one
 unit testbench is covered. Continuous assignments and concurrent assertions
 carry no points, and toggles and expression terms are not measured. Each
-``cover property`` of the RTL or of a testbench is a cover point and must be
-hit. There are none at present, and the report says so.
+``cover property`` of the RTL or of the top-level testbench is a cover point
+and must be hit (see Cover points).
 
 The target fails when lines or branches are under 90%, when a top-level test
 or a unit left no data, when a file with procedural code has no points, when a
 line of the data, the lcov file or the exclusion list cannot be read, when an
-exclusion matches nothing or when a suite fails. The figures are printed in
-every case.
+exclusion matches nothing, when a cover point has no data or a count of 0, or
+when a suite fails. The figures are printed in every case.
 
 .. list-table::
    :header-rows: 1
@@ -1528,6 +1533,165 @@ row easy to spot.
        ``return`` after the return, so it reads zero. The arm is taken, because
        the ``?:`` inside it counts on every pass
 
+Cover points
+~~~~~~~~~~~~
+
+The cover points are the corner cases of the requirements and the other
+events of this plan that a test must reach at least once. They sit in three
+checker modules of the testbench, each bound into every instance of a design
+module with ``bind``, so the RTL carries none of them. The files are listed in
+``dv/rtl_tb.f``, so only the top-level testbench has them and only the
+top-level tests count for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Bound into
+     - Cover points
+   * - ``rl_cover_tile``
+     - ``rl_l1`` (four tiles)
+     - Acquires meeting fills, full MSHR files, L1 fill errors
+   * - ``rl_cover_bank``
+     - ``rl_l2_pipe`` (four banks)
+     - Full replay queue and write-back buffer, atomic forwarding, L2 fill
+       errors, a CAS meeting a partial victim, the generation wrap
+   * - ``rl_cover_top``
+     - ``rl_top``
+     - A release behind a full crossbar queue, the window change, the
+       generation advance, host write errors
+
+Verilator counts a cover point once for every clock edge at which its
+expression holds, outside reset unless the point is about reset, and adds the
+counts of every instance and generate iteration. ``get_coverage()`` reads 0 in
+Verilator, so ``dv/coverage/report.py`` takes the counts from the merged
+coverage data. It finds every labelled ``cover property`` in the files of
+``rtl/rl.f`` and ``dv/rtl_tb.f`` and fails when one of them has no data or a
+count of 0, or when a cover property has no label. For each point it prints
+the count and the top-level tests whose own data counts it, most hits first.
+
+The points read ports and internal signals through hierarchical paths, given
+below relative to the module they are bound into. Paths through
+``u_core.u_mshr`` reach the L1 MSHR file inside the L1 pipeline and must
+follow any change of the pipeline's instance tree. The internal signals read
+are those of ``rl_scope``, ``rl_l1_mshr`` (``match``, ``count_r``),
+``rl_xbar_req_bank`` and ``rl_l2_pipe`` (``p3_r``), so a change of their
+names breaks the build of the top-level testbench rather than a point.
+
+The hits are those of the named test alone, from coverage builds of the
+top-level testbench (``run_tests.py --coverage`` with the tests named). Other
+tests hit most points too, and the report lists them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Holds in a cycle when
+     - Signals read
+     - Test that hits it
+     - Hits
+   * - ``c_acquire_clear_meets_fill``
+     - An acquire clears the L1 (a device acquire fence answers, the response
+       of a device load-acquire leaves, or the generation advance of a system
+       acquire ends) while an MSHR still fetches a sector that is not yet
+       stale
+     - ``u_scope``: ``fence_rsp_valid_r``, ``fence_flash_r``, ``sys_done``,
+       ``beat_done``, ``beat_sys``. ``u_core.u_mshr``: ``o_active``,
+       ``o_pending``, ``o_stale``
+     - ``test_acquire_during_fill``
+     - 891
+   * - ``c_acquire_load_meets_fill``
+     - A device or system load-acquire (its warp has an acquire outstanding)
+       passes P1 and invalidates a sector that an MSHR of its line still
+       fetches
+     - ``u_scope.acq_valid_r``. ``u_core.u_mshr``: ``i_inval``, ``i_warp``,
+       ``i_sectors``, ``match``, ``o_pending``, ``o_stale``
+     - ``test_acquire_during_fill``
+     - 371
+   * - ``c_release_behind_full_queue``
+     - A store of warp w is accepted at CU port c while a store-release of w
+       is parked in tile c with stores of its epoch unacknowledged, and the
+       crossbar queue from c to some bank is full with a store of w in that
+       epoch at its head
+     - ``i_cu_req_valid``, ``o_cu_req_ready``, ``i_cu_req_warp``,
+       ``i_cu_req_op``. ``g_tile[c].u_l1.u_scope``: ``parked``,
+       ``park_epoch_r``, ``count_zero``. ``u_xbar.g_req_bank[b].u_req_bank``:
+       ``queue_full``, ``queue_head``
+     - ``test_release_behind_full_source_queue``
+     - 197
+   * - ``c_cas_meets_partial_victim``
+     - A CAS that the bank has taken and not yet answered is for a sector
+       that is only partly valid in a dirty victim of its line, which waits in
+       the write-back buffer for its write response
+     - ``i_req_valid``, ``o_req_ready``, ``i_req``, ``o_rsp_valid``,
+       ``o_rsp``, ``o_wb_data_valid``, ``o_wb_data``, ``i_wb_release_valid``,
+       ``i_wb_release_idx``
+     - ``test_atomic_cas_dirty_partial_evict``
+     - 722
+   * - ``c_gen_wrap_stale_line``
+     - After the generation seen by the bank moved from 15 to 0, and before
+       it moves again, a scrub pass clears a window line of an older
+       generation
+     - ``i_gen``, ``p3_r``
+     - ``test_window_disable_under_traffic``
+     - 26
+   * - ``c_gen_advance_waits``
+     - A system acquire's generation advance waits because the next value has
+       not been swept yet
+     - ``u_sys.u_gen.o_advance_wait``
+     - ``test_generation_wrap_late_fill``
+     - 1,181
+   * - ``c_mshr_full_merges_full``
+     - All 32 MSHRs of a tile are in use and one of them has all eight merge
+       slots taken
+     - ``u_core.u_mshr``: ``o_active``, ``count_r``
+     - ``test_reset_mshr_full``
+     - 24
+   * - ``c_reset_mshr_full``
+     - Reset is asserted in that state
+     - ``i_rst_n``, and the signals above
+     - ``test_reset_mshr_full``
+     - 4
+   * - ``c_replay_queue_full``
+     - Fewer replay-queue entries are free than ``RQ_MARGIN`` (5), so the bank
+       takes no crossbar request
+     - ``o_init_done``, ``u_replay.o_free_count``
+     - ``test_release_behind_full_bank_queue``
+     - 17,997
+   * - ``c_wb_buffer_full``
+     - Every write-back entry of the bank is reserved or holds a victim
+     - ``o_init_done``, ``i_wb_free``
+     - ``test_fill_writeback_buffer_full``
+     - 409
+   * - ``c_atomic_forward``
+     - An atomic at P4 takes its old word from the result of the atomic just
+       ahead of it
+     - ``u_data.u_atom``: ``i_valid``, ``i_forward``
+     - ``test_dr05_atomic_forwarding``
+     - 1,594
+   * - ``c_l2_fill_error``
+     - A fill with a read error on one of its sectors enters the bank
+       pipeline
+     - ``i_fill_valid``, ``o_fill_ready``, ``i_fill``
+     - ``test_axi_read_error``
+     - 2
+   * - ``c_l1_fill_error``
+     - A fill with an error sector reaches an L1 MSHR
+     - ``u_core.u_mshr``: ``i_fill``, ``i_fill_err``
+     - ``test_axi_read_error``
+     - 2
+   * - ``c_window_change_under_traffic``
+     - A ``WIN_CTRL`` write is held while a bank reports window traffic in
+       flight
+     - ``u_sys``: ``i_window_hold``, ``i_window_busy``
+     - ``test_window_disable_under_traffic``
+     - 160
+   * - ``c_host_write_error``
+     - A host write response with SLVERR or DECERR is taken
+     - ``i_host_bvalid``, ``o_host_bready``, ``i_host_bresp``
+     - ``test_window_host_errors``
+     - 2
+
 Directed tests
 ~~~~~~~~~~~~~~
 
@@ -1537,7 +1701,12 @@ with two-beat stores whose second beat writes a byte outside the sector mask,
 so the store is found malformed only at its second beat, at 96 different
 offsets in each port's request stream. ``test_fill_store_meets_fetch`` sends
 stores of two CUs to a line 0 to 119 cycles after a device load that misses on
-it, at 40-cycle latency, and reads every line back.
+it, at 40-cycle latency, and reads every line back. ``test_fill_writeback_buffer_full``
+makes all 16 ways of one L2 set dirty with full-line stores and then, at
+200-cycle latency, sends device loads of eight more lines of that set from the
+four ports at once. Eight dirty victims then need the bank's four write-back
+entries. Every line that was written back must hold its stored data in DRAM,
+and every line is read back.
 
 Netlist checks
 --------------
@@ -1619,3 +1788,105 @@ The first three rows are one run of ``make netlist`` with ``JOBS=2``, which
 took 26 minutes on a loaded machine, most of it in Verilator and the C++
 compile. The other tests ran by hand on an earlier build made by the same
 steps of ``dv/netlist/run.py``.
+
+CI time
+-------
+
+``make ci`` runs six steps. Lint, elab, the model self-tests and the formal
+proofs share no build, so they run side by side (``make -j4``). The planted
+faults and coverage follow, one after the other, because each of them spreads
+its own simulations over the machine. ``JOBS`` sets how many proofs, planted
+faults or simulations a step runs at once. It is ``nproc`` unless given on
+the command line, and ``FORMAL_JOBS`` and ``COVERAGE_JOBS`` follow it. The
+Verilator builds of the two large unit testbenches use up to four threads,
+never more than the machine has.
+
+Every step runs even when an earlier one failed, and each is stopped after
+``CI_STEP_LIMIT`` seconds (5,400 by default). The target ends with a table of
+the wall-clock time and result of each step, after a line that names the steps
+run side by side and ``JOBS``, and fails when any step failed, was stopped or
+did not run. This is the table of the run measured below:
+
+.. code-block:: text
+
+     lint             262  pass
+     elab             343  pass
+     test-model       116  pass
+     formal           680  pass
+     mutants         2285  pass
+     coverage         540  FAIL (exit 2)
+     total           3505  FAIL
+
+The steps and their own bounds are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Target
+     - Runs at once
+     - Own bound
+   * - Lint
+     - ``make lint``
+     - Verilator and slang on the simulation and synthesis builds, one after
+       the other
+     - none
+   * - Elab
+     - ``make elab``
+     - One Yosys run
+     - none
+   * - Model self-tests
+     - ``make test-model``
+     - One pytest run
+     - none
+   * - Formal
+     - ``make formal``
+     - ``FORMAL_JOBS`` proofs
+     - 600 s a proof
+   * - Planted faults
+     - ``make mutants``
+     - ``JOBS`` rows, each in its own copy with its own unit build
+     - 1,200 s a row
+   * - Coverage
+     - ``make coverage``
+     - ``COVERAGE_JOBS`` unit suites (one compile job each), then the
+       top-level build with ``COVERAGE_JOBS`` compile jobs, then
+       ``COVERAGE_JOBS`` top-level tests
+     - 900 s a top-level test
+
+One run of ``make ci JOBS=2`` gave the figures below. It ran on the shared
+machine of eight cores and 24 GiB while other sessions and a synthesis run
+kept the load average between 9 and 23, so every process had well under a
+core. CPU is user and system time of all processes of the step. The first four
+steps ran side by side, so only their sum is known. The coverage step did not
+finish. Its unit suites passed, and then the compile of the top-level coverage
+build was ended by a termination signal from outside the run about 50 s after
+it began, so no top-level test ran and the step failed, as the summary showed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall-clock (s)
+     - CPU (s)
+   * - Lint, elab, model self-tests and formal, side by side (262, 343, 116
+       and 680 s each)
+     - 680
+     - 626
+   * - Planted faults (35 rows run and killed, four not run as waived or
+       equivalent)
+     - 2,285
+     - 2,631
+   * - Coverage, unit suites (and the 50 s of the interrupted build)
+     - 485
+     - 739
+   * - Coverage, top-level build and tests
+     - not measured
+     - not measured
+
+Under the same conditions the top-level coverage build alone took about 15
+minutes with two compile jobs, in runs of a few top-level tests with
+``run_tests.py --coverage --jobs 2``. In the formal step the longest proofs
+were ``sys_gen_cover_small`` (479 s) and ``sys_gen_progress_small`` (441 s),
+within 130 s of the 600 s limit of a proof, so that limit may need to grow
+with the load of the machine or with more proofs.
