@@ -77,6 +77,36 @@ module rl_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((32'(wr_ptr_r) + DEPTH - 32'(rd_ptr_r)) % DEPTH) == (32'(count_r) % DEPTH))
   else $error("rl_fifo: pointers disagree with the count");
+
+  // Order against a reference queue: the head is the oldest entry pushed
+  // and not popped, so nothing is lost, duplicated or reordered
+  logic [WIDTH-1:0] ref_q[$];
+  logic             ref_head_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_q.delete();
+    end else begin
+      if (i_pop && (ref_q.size() != 0)) begin
+        void'(ref_q.pop_front());
+      end
+      if (i_push) begin
+        ref_q.push_back(i_data);
+      end
+    end
+  end
+
+  always_comb begin
+    ref_head_ok = (ref_q.size() != 0) && (o_data == ref_q[0]);
+  end
+
+  a_ref_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == ref_q.size())
+  else $error("rl_fifo: count differs from the reference queue");
+
+  a_ref_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_empty |-> ref_head_ok)
+  else $error("rl_fifo: head is not the oldest entry");
 `endif
 
 endmodule

@@ -377,6 +377,56 @@ module rl_l2_wt
   a_err_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_err_valid))
   else $error("rl_l2_wt: unknown error event");
+
+  // Write-through order: AWs leave in push order, and acknowledgments come
+  // back in push order, each with its own response and its own B's error
+  logic       [LADDR_W-1:0] ref_aw_q   [$];
+  l2_wt_rsp_t               ref_rsp_q  [$];
+  logic                     ref_b_err_q[$];
+  logic                     ref_aw_ok;
+  logic                     ref_ack_ok;
+  logic                     ack_take;
+
+  assign ack_take = o_ack_valid && i_ack_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_aw_q.delete();
+      ref_rsp_q.delete();
+      ref_b_err_q.delete();
+    end else begin
+      if (aw_fire && (ref_aw_q.size() != 0)) begin
+        void'(ref_aw_q.pop_front());
+      end
+      if (ack_take && (ref_rsp_q.size() != 0)) begin
+        void'(ref_rsp_q.pop_front());
+      end
+      if (ack_take && (ref_b_err_q.size() != 0)) begin
+        void'(ref_b_err_q.pop_front());
+      end
+      if (i_push_valid) begin
+        ref_aw_q.push_back(i_push.laddr);
+        ref_rsp_q.push_back(i_push.rsp);
+      end
+      if (b_fire) begin
+        ref_b_err_q.push_back(i_b.resp != AXI_RESP_OKAY);
+      end
+    end
+  end
+
+  always_comb begin
+    ref_aw_ok  = (ref_aw_q.size() != 0) && (o_aw.addr[AXI_ADDR_W-1:LINE_OFF_W] == ref_aw_q[0]);
+    ref_ack_ok = (ref_rsp_q.size() != 0) && (ref_b_err_q.size() != 0)
+                 && (o_ack.rsp == ref_rsp_q[0]) && (o_ack.err == ref_b_err_q[0]);
+  end
+
+  a_aw_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_fire |-> ref_aw_ok)
+  else $error("rl_l2_wt: write-through AW out of push order");
+
+  a_ack_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ack_valid |-> ref_ack_ok)
+  else $error("rl_l2_wt: acknowledgment out of push order or before its B");
 `endif
 
 endmodule

@@ -220,6 +220,36 @@ module rl_xbar_req_bank
   a_grant_onehot :
   assert property ($onehot0(grant_r))
   else $error("rl_xbar_req_bank: grant not one-hot");
+
+  // Order per source: the bank takes the beats of every source in the order
+  // they were pushed, none lost or duplicated
+  xreq_t ref_q      [N_CU][$];
+  logic  ref_take_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned src = 0; src < N_CU; src++) begin
+        ref_q[src].delete();
+      end
+    end else begin
+      if (take && (ref_q[out_beat_r.src].size() != 0)) begin
+        void'(ref_q[out_beat_r.src].pop_front());
+      end
+      for (int unsigned src = 0; src < N_CU; src++) begin
+        if (i_push[src]) begin
+          ref_q[src].push_back(queue_in[src]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ref_take_ok = (ref_q[out_beat_r.src].size() != 0) && (out_beat_r == ref_q[out_beat_r.src][0]);
+  end
+
+  a_source_order :
+  assert property (take |-> ref_take_ok)
+  else $error("rl_xbar_req_bank: beat taken out of its source's push order");
 `endif
 
 endmodule
