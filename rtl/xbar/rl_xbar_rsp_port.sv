@@ -5,7 +5,10 @@
 // to its bank.
 module rl_xbar_rsp_port
   import rl_pkg::*;
-(
+#(
+  parameter int unsigned DEPTH = XRSP_DEPTH,
+  parameter int unsigned AGE_LIMIT = XBAR_AGE_LIMIT
+) (
   input  logic               i_clk,
   input  logic               i_rst_n,
   input  logic  [N_BANK-1:0] i_push,
@@ -40,7 +43,7 @@ module rl_xbar_rsp_port
     /* verilator lint_off PINCONNECTEMPTY */
     rl_fifo #(
       .WIDTH($bits(xrsp_t)),
-      .DEPTH(XRSP_DEPTH)
+      .DEPTH(DEPTH)
     ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -58,7 +61,7 @@ module rl_xbar_rsp_port
   // Arbitration
   rl_arb_rr_age #(
     .N        (N_BANK),
-    .AGE_LIMIT(XBAR_AGE_LIMIT)
+    .AGE_LIMIT(AGE_LIMIT)
   ) u_arb (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
@@ -124,6 +127,36 @@ module rl_xbar_rsp_port
   a_out_stable :
   assert property ((out_valid_r && !i_rsp_ready) |=> (out_valid_r && $stable(out_beat_r)))
   else $error("rl_xbar_rsp_port: response changed while the tile stalls");
+
+  // Responses drain. While a queue holds beats, at most PASS beats of other
+  // queues are loaded before it is popped, so a beat pushed behind k others
+  // leaves within (PASS + 1) * (k + 1) + 1 cycles in which the tile does not
+  // stall the port.
+  localparam int unsigned PASS = AGE_LIMIT + N_BANK - 2;
+  localparam int unsigned PASS_W = $clog2(PASS + 2);
+
+  logic [PASS_W-1:0] pass_r[N_BANK];
+  logic [N_BANK-1:0] pass_ok;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned bank = 0; bank < N_BANK; bank++) begin
+      if (!i_rst_n || queue_pop[bank] || queue_empty[bank]) begin
+        pass_r[bank] <= '0;
+      end else if (load && (pass_r[bank] != '1)) begin
+        pass_r[bank] <= pass_r[bank] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < N_BANK; bank++) begin
+      pass_ok[bank] = 32'(pass_r[bank]) <= PASS;
+    end
+  end
+
+  a_queue_served :
+  assert property (&pass_ok)
+  else $error("rl_xbar_rsp_port: a response queue passed over too often");
 `endif
 
 endmodule
