@@ -430,6 +430,54 @@ module rl_l2_pipe_replay
   a_new_not_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_upd_valid && i_upd_new && i_upd_done))
   else $error("rl_l2_pipe_replay: a new request reported as done");
+
+  // Nothing lost or duplicated: a new entry takes a free slot, and an entry
+  // is released only while it waits in the queue
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq |-> !entry_r[alloc_idx].valid)
+  else $error("rl_l2_pipe_replay: new entry written over a valid one");
+
+  a_pick_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pick_take |-> entry_r[o_pick_idx].valid && !entry_r[o_pick_idx].issued)
+  else $error("rl_l2_pipe_replay: entry released twice");
+
+  // Release order within a line. Each entry remembers which entries were
+  // there when it arrived. An entry is released only when no older entry of
+  // its line is left, or as the follower of the one older entry in P1.
+  logic [DEPTH-1:0] arrived_before_r[DEPTH];
+  logic [DEPTH-1:0] pick_older;
+  logic [DEPTH-1:0] p1_bit;
+  logic             pick_in_order;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        arrived_before_r[idx] <= '0;
+      end
+    end else begin
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        if (enq && (alloc_idx == RQ_IDX_W'(idx))) begin
+          arrived_before_r[idx] <= valid_vec & ~((retire ? DEPTH'(1) : '0) << i_upd_idx);
+        end else if (retire) begin
+          arrived_before_r[idx][i_upd_idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+      pick_older[idx] = arrived_before_r[o_pick_idx][idx] && entry_r[idx].valid
+                        && (laddr_r[idx] == laddr_r[o_pick_idx]);
+    end
+    p1_bit        = DEPTH'(1) << i_p1_idx;
+    pick_in_order = (pick_older == '0) || (o_pick_follow && i_p1_valid && (pick_older == p1_bit));
+  end
+
+  a_pick_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_take |-> pick_in_order)
+  else $error("rl_l2_pipe_replay: entry released ahead of an older entry of its line");
 `endif
 
 endmodule
