@@ -615,6 +615,24 @@ module rl_scope
   a_held_not_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_hold |-> !i_beat_take)
   else $error("rl_scope: held response beat taken");
+
+  // A release completes only once every older store and atomic of its warp
+  // is acknowledged: a fence answers, and a parked access issues, only with
+  // the counter of the epoch it flipped away from at zero
+  logic fence_old_zero;
+  logic park_old_zero;
+
+  assign fence_old_zero = count_zero[fence_pick][fence_epoch_r[fence_pick]];
+  assign park_old_zero  = count_zero[park_req.hdr.warp][park_epoch_r[park_req.hdr.warp]];
+
+  a_fence_after_acks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fence_fire && fence_release_r[fence_pick] |-> fence_old_zero)
+  else $error("rl_scope: release fence answered with an older store unacknowledged");
+
+  a_park_after_acks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_req_valid |-> park_old_zero)
+  else $error("rl_scope: parked release issued with an older store unacknowledged");
 `endif
 
 endmodule
