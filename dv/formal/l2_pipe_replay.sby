@@ -1,18 +1,22 @@
 [tasks]
 prove
+induct
 cover
 
 [options]
 prove: mode prove
+induct: mode prove
+induct: depth 4
 cover: mode cover
 cover: depth 24
 
 [engines]
 prove: abc pdr
+induct: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS --top rl_fv_l2_pipe_replay -G DEPTH=4 rl_pkg.sv rl_l2_pipe_pkg.sv rl_l2_pipe_replay.sv rl_fv_l2_pipe_replay.sv
+read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_l2_pipe_replay -G DEPTH=4 rl_pkg.sv rl_l2_pipe_pkg.sv rl_l2_pipe_replay.sv rl_fv_l2_pipe_replay.sv
 prep -top rl_fv_l2_pipe_replay
 memory_map
 opt_clean

@@ -1,6 +1,7 @@
 // Formal harness of rl_l2_pipe_replay: no entry is lost or duplicated, and
-// entries of one line are released in arrival order, apart from an atomic
-// that follows its predecessor the cycle after it. A small model of P0 to P3
+// entries of one line are released in arrival order. The head of a line is
+// released when no older entry of its line is left, and a follower only
+// while every older entry of its line is in flight, its predecessor in P1. A small model of P0 to P3
 // around the queue takes picks or new requests, one pass a stage, and reports
 // each pass's outcome at P3 three cycles after P0.
 module rl_fv_l2_pipe_replay
@@ -8,6 +9,8 @@ module rl_fv_l2_pipe_replay
   import rl_l2_pipe_pkg::*;
 #(
     parameter  int unsigned DEPTH = 4,
+    // Helper invariants for k-induction
+    parameter  bit          INVARIANTS = 1'b1,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     input logic                       i_clk,
@@ -250,7 +253,8 @@ module rl_fv_l2_pipe_replay
     end
     pick_in_order = (same_line_older == '0)
                     || (pick_follow && p1_r.valid && p1_r.queued
-                        && (same_line_older == (DEPTH'(1) << p1_r.idx)));
+                        && ((same_line_older & ~ref_flight_r) == '0)
+                        && same_line_older[p1_r.idx]);
   end
 
   always_comb begin
@@ -265,6 +269,92 @@ module rl_fv_l2_pipe_replay
       p_pick_tag : assert (!take || (pick_desc.hdr.id.tag == ref_tag_r[pick_idx]));
       p_pick_order : assert (!take || pick_in_order);
       p_outcome_held : assert (!(upd_valid && !upd_new) || (ref_valid_r[p3_r.idx] && ref_flight_r[p3_r.idx]));
+    end
+  end
+
+  // Invariants on the queue's own state that make the properties inductive:
+  // entries match the reference, each line's entries form one chain in
+  // arrival order, and the passes in P1 to P3 are exactly the released ones
+  logic [DEPTH-1:0] in_stage;
+  logic [DEPTH-1:0] younger_same;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+      younger_same[idx] = 1'b0;
+      for (int unsigned other = 0; other < DEPTH; other++) begin
+        younger_same[idx] = younger_same[idx] || (ref_valid_r[other] && older_r[other][idx]
+                                                  && (ref_laddr_r[other] == ref_laddr_r[idx]));
+      end
+      in_stage[idx] = (p1_r.valid && p1_r.queued && (p1_r.idx == RQ_IDX_W'(idx)))
+                      || (p2_r.valid && p2_r.queued && (p2_r.idx == RQ_IDX_W'(idx)))
+                      || (p3_r.valid && p3_r.queued && (p3_r.idx == RQ_IDX_W'(idx)));
+    end
+  end
+
+  always_comb begin
+    if (check && INVARIANTS) begin
+      assert (!(p1_r.valid && p1_r.queued && p2_r.valid && p2_r.queued && (p1_r.idx == p2_r.idx)));
+      assert (!(p1_r.valid && p1_r.queued && p3_r.valid && p3_r.queued && (p1_r.idx == p3_r.idx)));
+      assert (!(p2_r.valid && p2_r.queued && p3_r.valid && p3_r.queued && (p2_r.idx == p3_r.idx)));
+      assert (!(p1_r.valid && p1_r.queued) || (32'(p1_r.idx) < DEPTH));
+      assert (!(p2_r.valid && p2_r.queued) || (32'(p2_r.idx) < DEPTH));
+      assert (!(p3_r.valid && p3_r.queued) || (32'(p3_r.idx) < DEPTH));
+      // A follower runs one stage behind its predecessor
+      assert (!(p1_r.valid && p1_r.queued && p1_r.follow)
+              || (p2_r.valid && p2_r.queued && (p2_r.idx == p1_r.pred)));
+      assert (!(p2_r.valid && p2_r.queued && p2_r.follow)
+              || (p3_r.valid && p3_r.queued && (p3_r.idx == p2_r.pred)));
+      assert (!(p3_r.valid && p3_r.queued && p3_r.follow) || (retired_idx_r == p3_r.pred));
+      assert (!retired_r || !ref_valid_r[retired_idx_r]);
+      assert (!(p1_r.valid && p1_r.queued && p1_r.follow) || (u_replay.entry_r[p1_r.idx].pred_valid
+              && (u_replay.entry_r[p1_r.idx].pred == p1_r.pred)));
+      assert (!(p2_r.valid && p2_r.queued && p2_r.follow) || (u_replay.entry_r[p2_r.idx].pred_valid
+              && (u_replay.entry_r[p2_r.idx].pred == p2_r.pred)));
+      assert (!(p3_r.valid && p3_r.queued && p3_r.follow) || !ref_valid_r[p3_r.pred]
+              || (u_replay.entry_r[p3_r.idx].pred_valid && (u_replay.entry_r[p3_r.idx].pred == p3_r.pred)));
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        assert (u_replay.entry_r[idx].valid == ref_valid_r[idx]);
+        assert (u_replay.entry_r[idx].issued == ref_flight_r[idx]);
+        assert (ref_flight_r[idx] == in_stage[idx]);
+        assert (!older_r[idx][idx]);
+        if (ref_valid_r[idx]) begin
+          assert (u_replay.entry_r[idx].tail == !younger_same[idx]);
+          assert (u_replay.laddr_r[idx] == ref_laddr_r[idx]);
+          assert (u_replay.info_r[idx].id.tag == ref_tag_r[idx]);
+          assert (!u_replay.entry_r[idx].pred_valid
+                  || (32'(u_replay.entry_r[idx].pred) < DEPTH));
+        end
+        for (int unsigned other = 0; other < DEPTH; other++) begin
+          if (ref_valid_r[idx] && ref_valid_r[other] && (idx != other)) begin
+            assert (older_r[idx][other] != older_r[other][idx]);
+            for (int unsigned third = 0; third < DEPTH; third++) begin
+              if (older_r[idx][other] && older_r[other][third]) begin
+                assert (older_r[idx][third]);
+              end
+            end
+            // The oldest entry of a line heads its chain, and every other
+            // entry links to the next older one of its line
+            if (older_r[idx][other] && (ref_laddr_r[idx] == ref_laddr_r[other])) begin
+              assert (u_replay.entry_r[idx].pred_valid);
+              assert (!u_replay.entry_r[other].tail);
+            end
+          end
+          if (ref_valid_r[idx] && u_replay.entry_r[idx].pred_valid
+              && (u_replay.entry_r[idx].pred == RQ_IDX_W'(other))) begin
+            assert (ref_valid_r[other] && older_r[idx][other]
+                    && (ref_laddr_r[other] == ref_laddr_r[idx]));
+            for (int unsigned third = 0; third < DEPTH; third++) begin
+              if (ref_valid_r[third] && older_r[idx][third]
+                  && (ref_laddr_r[third] == ref_laddr_r[idx])) begin
+                assert ((third == other) || older_r[other][third]);
+              end
+            end
+          end
+          if (!ref_valid_r[idx]) begin
+            assert (!older_r[other][idx]);
+          end
+        end
+      end
     end
   end
 

@@ -1,4 +1,4 @@
-// Formal harness of rl_scope with two warps (RL_FORMAL). The harness counts
+// Formal harness of rl_scope at the RL_FORMAL sizes (two warps). The harness counts
 // every store and atomic the engine hands to the pipeline and every
 // acknowledgment that comes back, per warp and epoch, and splits them into
 // those older than the warp's pending release and the younger ones. The
@@ -291,11 +291,25 @@ module rl_fv_scope
     end
   end
 
+  // Warps in range: the checker refuses a warp past N_WARP, and every other
+  // warp field comes from a request it let through
+  always_comb begin
+    if (check) begin
+      assume (32'(i_req.hdr.warp) < N_WARP);
+      assume (32'(i_p1_warp) < N_WARP);
+      assume (32'(i_wait_warp) < N_WARP);
+      assume (32'(i_load_warp) < N_WARP);
+      assume (32'(i_beat_warp) < N_WARP);
+      assume (32'(i_cu_rsp_warp) < N_WARP);
+      assume (32'(i_err_rsp.warp) < N_WARP);
+    end
+  end
+
   // The CU issues nothing for a warp whose fence or acquire is outstanding
   always_comb begin
     if (check) begin
-      assume (!i_req_valid || !u_scope.fence_valid_r[i_req.hdr.warp]);
-      assume (!i_req_valid || !u_scope.acq_valid_r[i_req.hdr.warp]);
+      assume (!i_req_valid || !u_scope.fence_valid_r[warp_idx(i_req.hdr.warp)]);
+      assume (!i_req_valid || !u_scope.acq_valid_r[warp_idx(i_req.hdr.warp)]);
     end
   end
 
@@ -313,7 +327,8 @@ module rl_fv_scope
 
   logic [NET_W-1:0] out_net;
 
-  assign out_net = older_r[out_req.hdr.warp][out_epoch] + younger_r[out_req.hdr.warp][out_epoch];
+  assign out_net = older_r[warp_idx(out_req.hdr.warp)][out_epoch]
+                 + younger_r[warp_idx(out_req.hdr.warp)][out_epoch];
 
   always_comb begin
     if (check) begin
@@ -326,8 +341,8 @@ module rl_fv_scope
   logic [NET_W-1:0] ack_older;
   logic [NET_W-1:0] ack_younger;
 
-  assign ack_older   = older_r[i_cu_rsp_warp][i_cu_rsp_epoch];
-  assign ack_younger = younger_r[i_cu_rsp_warp][i_cu_rsp_epoch];
+  assign ack_older   = older_r[warp_idx(i_cu_rsp_warp)][i_cu_rsp_epoch];
+  assign ack_younger = younger_r[warp_idx(i_cu_rsp_warp)][i_cu_rsp_epoch];
 
   always_comb begin
     if (check) begin
@@ -371,9 +386,10 @@ module rl_fv_scope
       end
       // A released store is offered only once its older stores are acknowledged
       p_release_offer : assert (!(out_valid && out_release && (out_req.hdr.op != OP_LOAD))
-                                || (older_total[out_req.hdr.warp] == '0));
+                                || (older_total[warp_idx(out_req.hdr.warp)] == '0));
       // At most one pending release a warp
-      p_one_release : assert (!rel_accept || !pend_r[i_req.hdr.warp] || done[i_req.hdr.warp]);
+      p_one_release : assert (!rel_accept || !pend_r[warp_idx(i_req.hdr.warp)]
+                              || done[warp_idx(i_req.hdr.warp)]);
     end
   end
 

@@ -20,10 +20,10 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_scope -G CHECK_BOUND=0 rl_pkg.sv rl_ram_1r1w.sv rl_fv_regfile.sv rl_scope_order.sv rl_scope_park.sv rl_scope.sv rl_fv_scope.sv
-induct: read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_scope -G CHECK_BOUND=0 rl_pkg.sv rl_ram_1r1w.sv rl_fv_regfile.sv rl_scope_order.sv rl_scope_park.sv rl_scope.sv rl_fv_scope.sv
-bmc: read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_scope -G STALL=1 -G BOUND=14 rl_pkg.sv rl_ram_1r1w.sv rl_fv_regfile.sv rl_scope_order.sv rl_scope_park.sv rl_scope.sv rl_fv_scope.sv
-cover: read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_scope -G STALL=1 -G BOUND=14 rl_pkg.sv rl_ram_1r1w.sv rl_fv_regfile.sv rl_scope_order.sv rl_scope_park.sv rl_scope.sv rl_fv_scope.sv
+prove: read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_scope -G CHECK_BOUND=0 rl_pkg.sv rl_ram_1r1w.sv rl_scope_order.sv rl_scope_park.sv rl_scope.sv rl_fv_scope.sv
+induct: read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_scope -G CHECK_BOUND=0 rl_pkg.sv rl_ram_1r1w.sv rl_scope_order.sv rl_scope_park.sv rl_scope.sv rl_fv_scope.sv
+bmc: read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_scope -G STALL=1 -G BOUND=14 rl_pkg.sv rl_ram_1r1w.sv rl_scope_order.sv rl_scope_park.sv rl_scope.sv rl_fv_scope.sv
+cover: read_slang -DSYNTHESIS -DRL_FORMAL --top rl_fv_scope -G STALL=1 -G BOUND=14 rl_pkg.sv rl_ram_1r1w.sv rl_scope_order.sv rl_scope_park.sv rl_scope.sv rl_fv_scope.sv
 prep -top rl_fv_scope
 memory_map
 opt_clean
@@ -34,5 +34,4 @@ opt_clean
 ../../rtl/l1/rl_scope_order.sv
 ../../rtl/l1/rl_scope_park.sv
 ../../rtl/l1/rl_scope.sv
-rl_fv_regfile.sv
 rl_fv_scope.sv

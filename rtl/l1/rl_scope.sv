@@ -624,12 +624,12 @@ module rl_scope
   logic fence_old_zero;
   logic park_old_zero;
 
-  assign fence_old_zero = count_zero[fence_pick][fence_epoch_r[fence_pick]];
-  assign park_old_zero  = count_zero[park_req.hdr.warp][park_epoch_r[park_req.hdr.warp]];
+  assign fence_old_zero = count_zero[warp_idx(fence_pick)][fence_epoch_r[warp_idx(fence_pick)]];
+  assign park_old_zero  = count_zero[warp_idx(park_req.hdr.warp)][park_epoch_r[warp_idx(park_req.hdr.warp)]];
 
   a_fence_after_acks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fence_fire && fence_release_r[fence_pick] |-> fence_old_zero)
+    fence_fire && fence_release_r[warp_idx(fence_pick)] |-> fence_old_zero)
   else $error("rl_scope: release fence answered with an older store unacknowledged");
 
   a_park_after_acks :

@@ -444,9 +444,11 @@ module rl_l2_pipe_replay
 
   // Release order within a line. Each entry remembers which entries were
   // there when it arrived. An entry is released only when no older entry of
-  // its line is left, or as the follower of the one older entry in P1.
+  // its line is left, or as a follower while every older entry of its line
+  // is in flight and one of them is in P1.
   logic [DEPTH-1:0] arrived_before_r[DEPTH];
   logic [DEPTH-1:0] pick_older;
+  logic [DEPTH-1:0] issued_vec;
   logic [DEPTH-1:0] p1_bit;
   logic             pick_in_order;
 
@@ -470,9 +472,12 @@ module rl_l2_pipe_replay
     for (int unsigned idx = 0; idx < DEPTH; idx++) begin
       pick_older[idx] = arrived_before_r[o_pick_idx][idx] && entry_r[idx].valid
                         && (laddr_r[idx] == laddr_r[o_pick_idx]);
+      issued_vec[idx] = entry_r[idx].issued;
     end
     p1_bit        = DEPTH'(1) << i_p1_idx;
-    pick_in_order = (pick_older == '0) || (o_pick_follow && i_p1_valid && (pick_older == p1_bit));
+    pick_in_order = (pick_older == '0)
+                    || (o_pick_follow && i_p1_valid && ((pick_older & ~issued_vec) == '0)
+                        && ((pick_older & p1_bit) != '0));
   end
 
   a_pick_order :
