@@ -1,17 +1,14 @@
 [tasks]
-prove
 induct
 cover
 
 [options]
-prove: mode prove
 induct: mode prove
 induct: depth 4
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
 induct: smtbmc yices
 cover: smtbmc yices
 

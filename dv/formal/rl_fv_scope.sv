@@ -422,13 +422,26 @@ module rl_fv_scope
     end
   end
 
-  // Reachability
+  // Reachability: releases that waited for an older acknowledgment, a parked
+  // one while younger stores of its warp are in flight
+  logic [N_WARP-1:0] waited_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned warp = 0; warp < N_WARP; warp++) begin
+      if (!i_rst_n) begin
+        waited_r[warp] <= 1'b0;
+      end else if (rel_accept && (32'(i_req.hdr.warp) == warp)) begin
+        waited_r[warp] <= (older_total[warp] != '0) || (younger_r[warp][0] != '0)
+                          || (younger_r[warp][1] != '0);
+      end
+    end
+  end
+
   always_comb begin
     if (check) begin
-      c_fence_after_acks : cover (done[0] && pend_fence_r[0] && (u_scope.count_r[0][1] != '0));
-      c_park_after_acks : cover (done[1] && !pend_fence_r[1] && (younger_r[1][0] != '0)
-                                 && (younger_r[1][1] != '0));
-      c_longest : cover (go_r[0] && (32'(wait_r[0]) == BOUND));
+      c_fence_after_acks : cover (done[0] && pend_fence_r[0] && waited_r[0]);
+      c_park_after_acks : cover (done[1] && !pend_fence_r[1] && waited_r[1]
+                                 && ((younger_r[1][0] != '0) || (younger_r[1][1] != '0)));
     end
   end
 

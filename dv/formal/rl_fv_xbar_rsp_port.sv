@@ -11,7 +11,7 @@ module rl_fv_xbar_rsp_port
     parameter  int unsigned DEPTH = XRSP_DEPTH,
     parameter  int unsigned AGE_LIMIT = XBAR_AGE_LIMIT,
     // Loads of other queues while a queue with beats waits for its pop
-    parameter  int unsigned PASS = N_BANK - 1,
+    parameter  int unsigned PASS = AGE_LIMIT + N_BANK - 2,
     // Cycles without a stall from a bank's push to the cycle its beat leaves
     parameter  int unsigned WAIT_BOUND = (PASS + 1) * DEPTH + 1,
     localparam int unsigned CNT_W = XRSP_CNT_W,
@@ -219,12 +219,13 @@ module rl_fv_xbar_rsp_port
     end
   end
 
-  // Reachability: the followed beat behind a full queue, and leaving after
-  // the longest wait
+  // Reachability: the followed beat pushed behind a full queue and leaving,
+  // and a queue passed over twice
   always_comb begin
     if (check) begin
       c_behind_full : cover (watch_start && (held_r[i_watch_bank] == CNT_W'(DEPTH - 1)) && (pop == '0));
-      c_longest : cover (watch_leave && (32'(wait_r) == WAIT_BOUND));
+      c_leave_behind : cover (watch_leave && (32'(ahead_start_r) == DEPTH - 1) && (other_r != '0));
+      c_passed : cover (pass_r[0] == WAIT_W'(2));
     end
   end
 

@@ -19,6 +19,13 @@ HERE = Path(__file__).resolve().parent
 
 # Name, .sby file, task, what kind of proof it is; the longest go first
 PROOFS = [
+    ("scope_bound", "scope.sby", "bound", "bounded (abc bmc3, depth 32)"),
+    ("xbar_rsp_port_small", "xbar_rsp_port.sby", "small", "unbounded (abc pdr)"),
+    ("scope_safety", "scope.sby", "safety", "unbounded (abc pdr)"),
+    ("scope_cover", "scope.sby", "cover", "cover, depth 16"),
+    ("xbar_rsp_port_cover", "xbar_rsp_port.sby", "cover", "cover, depth 16"),
+    ("l2_pipe_replay", "l2_pipe_replay.sby", "induct", "unbounded (smtbmc k-induction, depth 4)"),
+    ("l2_pipe_replay_cover", "l2_pipe_replay.sby", "cover", "cover, depth 24"),
     ("sys_gen_progress_small", "sys_gen.sby", "progress_small", "bounded (abc bmc3, depth 64)"),
     ("sys_gen_cover_small", "sys_gen.sby", "cover_small", "cover, depth 50"),
     ("l2_wt_cover", "l2_wt.sby", "cover", "cover, depth 48"),

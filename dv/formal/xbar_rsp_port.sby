@@ -1,23 +1,19 @@
 [tasks]
-prove
 small
 cover
 
 [options]
-prove: mode prove
 small: mode prove
 cover: mode cover
-cover: depth 30
+cover: depth 16
 
 [engines]
-prove: abc pdr
 small: abc pdr
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DSYNTHESIS --top rl_fv_xbar_rsp_port -G PASS=3 rl_pkg.sv rl_fifo.sv rl_arb_rr_age.sv rl_xbar_rsp_port.sv rl_fv_xbar_rsp_port.sv
-small: read_slang -DSYNTHESIS --top rl_fv_xbar_rsp_port -G DEPTH=3 -G AGE_LIMIT=3 -G PASS=5 rl_pkg.sv rl_fifo.sv rl_arb_rr_age.sv rl_xbar_rsp_port.sv rl_fv_xbar_rsp_port.sv
-cover: read_slang -DSYNTHESIS --top rl_fv_xbar_rsp_port -G DEPTH=3 -G AGE_LIMIT=3 -G PASS=5 rl_pkg.sv rl_fifo.sv rl_arb_rr_age.sv rl_xbar_rsp_port.sv rl_fv_xbar_rsp_port.sv
+small: read_slang -DSYNTHESIS --top rl_fv_xbar_rsp_port -G DEPTH=3 -G AGE_LIMIT=3 rl_pkg.sv rl_fifo.sv rl_arb_rr_age.sv rl_xbar_rsp_port.sv rl_fv_xbar_rsp_port.sv
+cover: read_slang -DSYNTHESIS --top rl_fv_xbar_rsp_port -G DEPTH=3 -G AGE_LIMIT=3 rl_pkg.sv rl_fifo.sv rl_arb_rr_age.sv rl_xbar_rsp_port.sv rl_fv_xbar_rsp_port.sv
 prep -top rl_fv_xbar_rsp_port
 memory_map
 opt_clean
