@@ -1055,7 +1055,7 @@ Some rules cannot be seen at the ports, or only loosely:
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys proofs of five units at small sizes. Each
+``make formal`` runs SymbiYosys proofs of eight units at small sizes. Each
 proof is one task of a ``.sby`` file in ``dv/formal``, and each unit has a
 small harness module that instantiates it, assumes its input protocol and
 states the properties as immediate assertions. Yosys takes only immediate
@@ -1229,16 +1229,176 @@ copy, fail the order and error checks, and an AW register that never loads
 from the push fails the invariants. The cover task reaches all eight entries
 in use and the ninth acknowledgment, which reuses an entry.
 
+Scope engine
+~~~~~~~~~~~~
+
+The scope engine is proved at the ``RL_FORMAL`` sizes (two warps, four L1
+MSHRs), where the releases, fences and parked accesses of both warps compete
+for the port, the fence slot and the parking sequencer. The harness counts
+every store and atomic whose last beat the engine hands to the pipeline, with
+the warp and epoch the engine gives it, and every acknowledgment on the CU
+port. When a release of a warp is accepted, every store of that warp still in
+flight becomes older than it, and every later one is younger. The solver
+decides for each acknowledgment whether it belongs to an older or a younger
+store of its warp and epoch. A younger store that wrongly shared the
+release's epoch could therefore be acknowledged first, and the release would
+then complete too early. The proved properties are:
+
+* A release fence answers on the slot, and a parked store-release or release
+  atomic is offered to the pipeline, only when no older store or atomic of its
+  warp is unacknowledged.
+* Every acknowledgment counter equals the number of stores and atomics of its
+  warp and epoch in flight, so it neither overflows nor underflows as long as
+  at most 255 of them are in flight. The engine does not limit them itself.
+* A warp has at most one release pending.
+* Once a release may go, it completes within 11 cycles, whatever younger
+  stores and acknowledgments arrive meanwhile. A release may go when its
+  older stores are acknowledged and, for a fence, its warp's load records are
+  clear and nothing of its warp is in P1, the park register or the event
+  register, or, for a parked access, its snapshot is clear (the conditions of
+  the Fences and Parked releases sections of the scope engine note). This
+  bound is bounded: BMC checks it to depth 32.
+
+The environment gives requests as the checker does (known opcodes, scopes and
+semantics, atomics in one sector, a two-half store's second beat in the cycle
+after its first, every beat held until taken). A warp stays silent while its
+fence or acquire is outstanding, acknowledgments come only for stores in
+flight, the generation advance is done only while requested, and a held
+response beat is not taken. The pipeline's ready is at most one cycle late
+(``STALL`` 1), and the pipeline takes no store while 255 of its warp and
+epoch are in flight. Once a fence may go, no further P1, park register or
+load event of its warp appears, because the warp is blocked. Load events,
+grants and response beats are otherwise free. System-scope acq_rel fences are
+left out of the bound, because they also wait for the generation advance.
+
+The safety proof needs invariants that tie the engine's epochs to the
+reference counts: younger stores count in the current epoch and older ones in
+the other, and a pending fence or parked access waits on the epoch it flipped
+away from. With a bound of 10, BMC finds an 11-cycle wait: both warps have a
+parked two-beat store-release ready while a store passes through, warp 0
+issues first, and the pipeline is late on every beat. PDR did not finish the
+bound within 15 minutes. The cover task reaches a release fence and a parked
+release that each waited for an older acknowledgment, the parked one with
+younger stores of its warp in flight.
+
+Replay queue
+~~~~~~~~~~~~
+
+The harness runs ``rl_l2_pipe_replay`` with the ``RL_FORMAL`` widths and four
+entries, two fewer than the ``RL_FORMAL`` queue, inside a small model of P0 to
+P3. Each cycle P0 takes the pick or issues a new request, and each pass
+reaches P3 three cycles later, where a released entry completes or replays
+and a new request may go to the queue. A reference keeps, per entry, whether
+it is in use and in flight, its line address and tag, and which entries
+arrived before it. The proved properties are:
+
+* The free count matches the entries in use, and a new entry never lands on
+  one in use.
+* A pick names an entry in use that is not in flight, with the line address
+  and tag it arrived with, so no entry is lost, duplicated or changed.
+* Every outcome at P3 is for an entry in flight.
+* Entries of one line are released in arrival order. An entry is released
+  when no older entry of its line is left, or as a follower while every older
+  entry of its line is in flight and one of them is the pass in P1.
+
+P0 takes only an offered pick and issues a new request only while the queue
+has room for it and the new requests ahead of it. A follower completes only
+in the cycle after its predecessor completed, because P2 sends it back when
+its predecessor replays. Wake-ups, credits, busy slots and the outcome of
+every pass are otherwise free. The k-induction needs invariants on the
+queue's own state, stated on hierarchical references: entries match the
+reference, arrival order is a strict order, each line's entries form one
+chain in that order with the youngest as its tail, and the passes in P1 to P3
+are exactly the entries in flight, a follower one stage behind its
+predecessor. Note that a follower can be released while two or more older
+entries of its line are still in flight, because a chain of same-word
+atomics drains at one a cycle (see the Replay queue section of the L2
+bank pipeline note). The cover task reaches a full queue, a replay
+with an older entry left, a follower and an entry used again.
+
+Crossbar response port
+~~~~~~~~~~~~~~~~~~~~~~
+
+A bank pushes a beat into ``rl_xbar_rsp_port`` only with a credit, and the
+tile's ready is free. Every beat carries its bank and a running number of
+that bank in its low data bits, and the solver follows one of them. The
+proof counts only the cycles in which the tile does not stall the port (no
+beat offered, or the beat taken), so it holds however long the tile stalls.
+Its properties are:
+
+* While a queue holds beats, at most ``PASS`` beats of other queues are
+  loaded before it is popped, with ``PASS`` = ``AGE_LIMIT`` + 2.
+* The followed beat leaves unchanged within (``PASS`` + 1) x ``DEPTH`` + 1
+  such cycles of its push.
+
+The proof runs with queues of three (``DEPTH`` 3) and an age limit of three,
+where ``PASS`` is 5 and the bound 19 cycles. ``PASS`` 4 fails, so the first
+property is tight there. The bound follows from it and is not known to be
+tight. At the ``RL_FORMAL`` depth of two with the built age limit of 16, PDR
+gave no result within seven minutes, so the built age limit is not proved. The
+assertion in the module uses the same formula, which gives 18 at the built
+age limit. The cover task reaches a beat pushed behind a full queue and
+leaving after other queues went first, and a queue passed over twice.
+
+Assertions in the RTL
+~~~~~~~~~~~~~~~~~~~~~
+
+Each proved property that the RTL can state on its own is also a concurrent
+assertion at the end of its module, so it runs in every unit and top-level
+test (both runners build with ``--assert``). Where it needs bookkeeping, the
+bookkeeping sits next to the assertions under ``ifndef SYNTHESIS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Assertions
+     - Bookkeeping
+   * - ``rl_fifo``
+     - ``a_ref_count``, ``a_ref_order``: the count and the head match a
+       reference queue
+     - Reference queue of the pushed entries
+   * - ``rl_xbar_req_bank``
+     - ``a_source_order``: the bank takes every source's beats in push order
+     - Reference queue per source
+   * - ``rl_l2_wt``
+     - ``a_aw_order``, ``a_ack_order``: AWs in push order, acknowledgments in
+       push order with their own response and their own B's error
+     - Reference queues of pushed lines, responses and B errors
+   * - ``rl_l2_pipe_replay``
+     - ``a_alloc_free``, ``a_pick_waiting``, ``a_pick_order``
+     - Arrival order of the entries
+   * - ``rl_xbar_rsp_port``
+     - ``a_queue_served``: a queue with beats is passed over at most
+       ``AGE_LIMIT`` + 2 times
+     - Pass count per queue
+   * - ``rl_scope``
+     - ``a_fence_after_acks``, ``a_park_after_acks``: a release fence answers
+       and a parked access issues only with the counter of its old epoch at
+       zero, beside the existing overflow and underflow assertions
+     - None
+
+The scope engine's bound has no assertion in the module, because it rests on
+the environment assumptions above (the pipeline late by at most one cycle,
+two warps), which the simulations do not keep. The acknowledgment counters'
+exactness needs the reference counts of the harness, so the module keeps its
+overflow and underflow assertions instead.
+
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
 Progress of the generation counter is bounded and shown only at the small
-setting. The arbiter bound assumes held requests. The crossbar proof covers
-one bank input and the order within a source, not fairness between sources
-or the back-to-back delivery of a store's two beats. The write-through proof
-does not look at W data, strobes, the lookup port or the error event. The
-concurrent assertions at the end of each module are not part of these proofs,
-and the harness properties are not yet concurrent assertions in the RTL.
+setting. The arbiter bound assumes held requests. The crossbar request proof
+covers one bank input and the order within a source, not fairness between
+sources or the back-to-back delivery of a store's two beats. The write-through
+proof does not look at W data, strobes, the lookup port or the error event.
+The scope engine's bound is shown to depth 32 only and for two warps. Fences
+are answered and parked accesses issued lowest warp first, so with more than
+two warps nothing here bounds how long a high warp's ready release waits
+while lower warps keep releasing. Nothing in the engine keeps more than 255
+stores of one warp and epoch out of flight. The response port is proved at a
+queue depth and age limit smaller than built. The concurrent assertions at the
+end of each module are not part of these proofs.
 
 Coverage
 --------

@@ -8,6 +8,8 @@ module rl_fv_l2_pipe_replay
   import rl_pkg::*;
   import rl_l2_pipe_pkg::*;
 #(
+    // Four entries, two fewer than the RL_FORMAL queue, so that a line's chain
+    // can fill the queue in few cycles
     parameter  int unsigned DEPTH = 4,
     // Helper invariants for k-induction
     parameter  bit          INVARIANTS = 1'b1,

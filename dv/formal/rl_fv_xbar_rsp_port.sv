@@ -8,6 +8,8 @@
 module rl_fv_xbar_rsp_port
   import rl_pkg::*;
 #(
+    // The proof runs with queues of three and an age limit of three. At the
+    // built age limit of 16 PDR gave no result within seven minutes.
     parameter  int unsigned DEPTH = XRSP_DEPTH,
     parameter  int unsigned AGE_LIMIT = XBAR_AGE_LIMIT,
     // Loads of other queues while a queue with beats waits for its pop

@@ -146,6 +146,3 @@ Synthesis figures are before placement, with no wire delay.
   `dv/mutants/prove.py`); 35 with eqy, 33 with the Yosys `equiv_make` and
   `equiv_simple` passes, because eqy did not finish on the scope engine's
   20,943 partitions.
-- The formal proofs of FIFO order, crossbar order and write-through order use
-  a scoreboard in their harnesses, so those three properties are not
-  concurrent assertions in the RTL.
