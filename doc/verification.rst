@@ -1088,48 +1088,71 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - ``rl_fifo``, ``WIDTH`` 2, ``DEPTH`` 3 and 4
      - abc pdr
      - unbounded
-     - 3.3 and 5.5
+     - 0.9 and 1.7
    * - ``arb_age3``, ``arb_age16``
      - ``rl_arb_rr_age``, ``N`` 4, ``AGE_LIMIT`` 3 and 16
      - abc pdr
      - unbounded
-     - 4.3 and 10
+     - 1.2 and 3.0
    * - ``sys_gen_safety``
      - ``rl_sys_gen`` as built (``GEN_LATENCY`` 4, ``GEN_SETTLE`` 8, 16
        values, four tiles and banks)
      - smtbmc yices
      - unbounded (k-induction, depth 6)
-     - 3.7
+     - 1.1
    * - ``sys_gen_safety_small``
      - ``rl_sys_gen``, ``GEN_LATENCY`` 1, ``GEN_SETTLE`` 2
      - smtbmc yices
      - unbounded (k-induction, depth 6)
-     - 3.8
+     - 1.1
    * - ``sys_gen_progress_small``
      - ``rl_sys_gen``, ``GEN_LATENCY`` 1, ``GEN_SETTLE`` 2
      - abc bmc3
      - bounded, depth 64
-     - 256
+     - 82
    * - ``xbar_req_bank``
      - ``rl_xbar_req_bank`` as built (four sources, queues of four)
      - abc pdr
      - unbounded
-     - 85
+     - 29
    * - ``l2_wt``
      - ``rl_l2_wt`` as built (eight entries, two lines)
      - smtbmc yices
      - unbounded (k-induction, depth 8)
-     - 10
+     - 2.6
+   * - ``scope_safety``
+     - ``rl_scope`` at ``RL_FORMAL`` (two warps, four L1 MSHRs), safety
+       properties
+     - abc pdr
+     - unbounded
+     - 52
+   * - ``scope_bound``
+     - ``rl_scope`` at ``RL_FORMAL``, bound of 11 cycles, ``STALL`` 1
+     - abc bmc3
+     - bounded, depth 32
+     - 81
+   * - ``l2_pipe_replay``
+     - ``rl_l2_pipe_replay`` at ``RL_FORMAL`` widths, ``DEPTH`` 4
+     - smtbmc yices
+     - unbounded (k-induction, depth 4)
+     - 12
+   * - ``xbar_rsp_port_small``
+     - ``rl_xbar_rsp_port``, ``DEPTH`` 3, ``AGE_LIMIT`` 3
+     - abc pdr
+     - unbounded
+     - 103
    * - Cover tasks (``fifo_cover``, ``arb_cover``, ``sys_gen_cover_small``,
-       ``xbar_req_bank_cover``, ``l2_wt_cover``)
+       ``xbar_req_bank_cover``, ``l2_wt_cover``, ``scope_cover``,
+       ``l2_pipe_replay_cover``, ``xbar_rsp_port_cover``)
      - as above
      - smtbmc yices
-     - depth 12, 24, 50, 16 and 48
-     - 2.7, 3.3, 260, 23 and 225
+     - depth 12, 24, 50, 16, 48, 16, 24 and 16
+     - 0.7, 0.9, 91, 7.5, 79, 5.1, 4.8 and 2.7
 
-The whole target took 260 s of wall-clock time on a shared machine with eight
-cores and a load average of about 25, and 101 s without ``l2_wt`` at a lower
-load.
+The times are from one run of the target with two jobs (``FORMAL_JOBS=2``)
+on a shared machine with eight cores and a load average of about 5. The
+whole target took 4 minutes 48 seconds of wall-clock time. Earlier runs at a
+load average of about 25 took up to three times as long per proof.
 
 FIFO
 ~~~~
@@ -1279,7 +1302,9 @@ parked two-beat store-release ready while a store passes through, warp 0
 issues first, and the pipeline is late on every beat. PDR did not finish the
 bound within 15 minutes. The cover task reaches a release fence and a parked
 release that each waited for an older acknowledgment, the parked one with
-younger stores of its warp in flight.
+younger stores of its warp in flight. A fence that waits on the counter of
+its new epoch instead of its old one, planted in a copy, fails the first
+property after five cycles.
 
 Replay queue
 ~~~~~~~~~~~~
@@ -1314,7 +1339,9 @@ predecessor. Note that a follower can be released while two or more older
 entries of its line are still in flight, because a chain of same-word
 atomics drains at one a cycle (see the Replay queue section of the L2
 bank pipeline note). The cover task reaches a full queue, a replay
-with an older entry left, a follower and an entry used again.
+with an older entry left, a follower and an entry used again. A chain lookup
+that ignores the tail flag, planted in a copy, fails the release order by
+BMC after seven cycles.
 
 Crossbar response port
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1338,7 +1365,8 @@ tight. At the ``RL_FORMAL`` depth of two with the built age limit of 16, PDR
 gave no result within seven minutes, so the built age limit is not proved. The
 assertion in the module uses the same formula, which gives 18 at the built
 age limit. The cover task reaches a beat pushed behind a full queue and
-leaving after other queues went first, and a queue passed over twice.
+leaving after other queues went first, and a queue passed over twice. A
+port that never pops bank 0's queue, planted in a copy, fails the proof.
 
 Assertions in the RTL
 ~~~~~~~~~~~~~~~~~~~~~
