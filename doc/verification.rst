@@ -1279,8 +1279,8 @@ then complete too early. The proved properties are:
   older stores are acknowledged and, for a fence, its warp's load records are
   clear and nothing of its warp is in P1, the park register or the event
   register, or, for a parked access, its snapshot is clear (the conditions of
-  the Fences and Parked releases sections of the scope engine note). This
-  bound is bounded: BMC checks it to depth 32.
+  the Fences and Parked releases sections of the scope engine note). BMC
+  checks this property to depth 32 only.
 
 The environment gives requests as the checker does (known opcodes, scopes and
 semantics, atomics in one sector, a two-half store's second beat in the cycle
