@@ -905,7 +905,7 @@ runs with
      - 8
    * - ``csr``
      - ``tb_csr``
-     - 13
+     - 15
 
 Planted faults
 --------------
@@ -919,10 +919,11 @@ plants each row in a copy of the repository and runs its test there. A row is
 killed only when the test fails on a check or on the testbench's cycle
 watchdog. A build error or a wall-clock time-out is no kill.
 
-The table has 38 rows: 30 from the first draw over the common blocks, the
-crossbar, the L1 tile and the L2 bank and MSHR files, and eight more over the
-scope engine (three), the atomic ALU (three) and the register block (two).
-Of these, 34 are killed, two are waived (19 and 20) and two are proved
+The table has 38 rows: 29 from the first draw over the common blocks, the
+crossbar, the L1 tile and the L2 bank and MSHR files, eight more over the
+scope engine (three), the atomic ALU (three) and the register block (two),
+and one over the system-scope unit. Rows 30 and 39 left the table with their
+lines. Of these, 34 are killed, two are waived (19 and 20) and two are proved
 equivalent to the design (33 and 35, by ``dv/mutants/prove.py`` with eqy or
 the Yosys equivalence passes). The table allows at most two waivers. The
 reasons and the proofs are in the folder's README.
@@ -1485,7 +1486,7 @@ Exclusions
 
 ``dv/coverage/exclusions.tsv`` lists code that no test can reach, one row each
 with the file, a line range (``N`` or ``N-M``) or one branch (``N:kind``, such
-as ``214:if``) and the reason. Rows name lines, so a row must move with its
+as ``194:if``) and the reason. Rows name lines, so a row must move with its
 code, and the report shows the first excluded line of each row to make a stale
 row easy to spot.
 
@@ -1497,14 +1498,9 @@ row easy to spot.
    * - Default arm of the register write decode (``rl_csr``)
      - A write reaches the decode only when it was not refused, and every
        writable register has its own arm
-   * - The two refusals of ``rl_l1_check``
-     - A tile refuses fences and ordered accesses only when it is built without
-       its scope engine, and every tile is built with it
    * - Default arm of the system-acquire state machine (``rl_scope``)
      - The state register is reset and only loaded with its three states
-   * - ``is_dram_port_of`` in ``rl_pkg``
-     - No RTL calls it
-   * - The ``if`` arm of the pseudo-LRU pick (``rl_l1_core``)
+   * - The ``if`` arm of the pseudo-LRU pick (``rl_l1_lookup``)
      - Verilator 5.052 places the counter of an ``if`` arm that ends in
        ``return`` after the return, so it reads zero. The arm is taken, because
        the ``?:`` inside it counts on every pass

@@ -14,13 +14,18 @@ rtl/l1/rl_l1_rsp.sv
 rtl/l1/rl_scope_order.sv
 rtl/l1/rl_scope_park.sv
 rtl/l1/rl_scope.sv
+rtl/l1/rl_l1_lookup.sv
 rtl/l1/rl_l1_core.sv
 rtl/l1/rl_l1.sv
 rtl/l2/rl_l2_pipe_pkg.sv
 rtl/l2/rl_l2_atom_int.sv
 rtl/l2/rl_l2_atom_fadd.sv
 rtl/l2/rl_l2_atom.sv
+rtl/l2/rl_l2_mshr_pkg.sv
 rtl/l2/rl_l2_wb.sv
+rtl/l2/rl_l2_mshr_table.sv
+rtl/l2/rl_l2_mshr_read.sv
+rtl/l2/rl_l2_mshr_fill.sv
 rtl/l2/rl_l2_mshr.sv
 rtl/l2/rl_l2_pipe_input.sv
 rtl/l2/rl_l2_pipe_replay.sv
@@ -34,6 +39,5 @@ rtl/l2/rl_mem_mux.sv
 rtl/csr/rl_csr_counter.sv
 rtl/csr/rl_csr.sv
 rtl/sys/rl_sys_gen.sv
-rtl/sys/rl_sys_host.sv
 rtl/sys/rl_sys.sv
 rtl/rl_top.sv
