@@ -50,7 +50,8 @@ module rl_fv_scope
     input logic                 i_ack_older,
     input logic                 i_err_rsp_valid,
     input cu_rsp_t              i_err_rsp,
-    input logic                 i_sys_acq_done
+    input logic                 i_sys_acq_done,
+    input logic                 i_clear_take
 );
 
   logic          req_ready;
@@ -62,6 +63,9 @@ module rl_fv_scope
   cu_rsp_t       slot_rsp;
   logic          beat_hold;
   logic          flash;
+  logic          clear_valid;
+  logic [LADDR_W-1:0] clear_laddr;
+  logic [N_SECTOR-1:0] clear_sectors;
   logic          sys_acq_req;
   logic          release_valid;
   logic   [15:0] release_wait;
@@ -105,6 +109,10 @@ module rl_fv_scope
       .o_slot_valid   (slot_valid),
       .o_slot_rsp     (slot_rsp),
       .o_flash        (flash),
+      .o_clear_valid  (clear_valid),
+      .i_clear_take   (i_clear_take),
+      .o_clear_laddr  (clear_laddr),
+      .o_clear_sectors(clear_sectors),
       .o_sys_acq_req  (sys_acq_req),
       .i_sys_acq_done (i_sys_acq_done),
       .o_release_valid(release_valid),
@@ -351,13 +359,15 @@ module rl_fv_scope
   end
 
   // Rest of the tile: error beats carry err, a held beat is not taken, an
-  // advance is done only while requested, and a fence that may go sees no
-  // more pipeline traffic of its warp, which is blocked
+  // advance is done only while requested, a clear pass is taken only while
+  // offered, and a fence that may go sees no more pipeline traffic of its
+  // warp, which is blocked
   always_comb begin
     if (check) begin
       assume (!i_err_rsp_valid || i_err_rsp.err);
       assume (!(beat_hold && i_beat_take));
       assume (!i_sys_acq_done || sys_acq_req);
+      assume (!i_clear_take || clear_valid);
       for (int unsigned warp = 0; warp < N_WARP; warp++) begin
         if (pend_fence_r[warp] && (go[warp] || go_r[warp])) begin
           assume (!(i_p1_busy && (32'(i_p1_warp) == warp)));
