@@ -1089,38 +1089,38 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - ``rl_fifo``, ``WIDTH`` 2, ``DEPTH`` 3 and 4
      - abc pdr
      - unbounded
-     - 0.9 and 1.7
+     - 1.1 and 2.2
    * - ``arb_age3``, ``arb_age16``
      - ``rl_arb_rr_age``, ``N`` 4, ``AGE_LIMIT`` 3 and 16
      - abc pdr
      - unbounded
-     - 1.2 and 3.0
+     - 1.6 and 3.6
    * - ``sys_gen_safety``
      - ``rl_sys_gen`` as built (``GEN_LATENCY`` 4, ``GEN_SETTLE`` 8, 16
        values, four tiles and banks)
      - smtbmc yices
      - unbounded (k-induction, depth 6)
-     - 1.1
+     - 1.6
    * - ``sys_gen_safety_small``
      - ``rl_sys_gen``, ``GEN_LATENCY`` 1, ``GEN_SETTLE`` 2
      - smtbmc yices
      - unbounded (k-induction, depth 6)
-     - 1.1
+     - 1.7
    * - ``sys_gen_progress_small``
      - ``rl_sys_gen``, ``GEN_LATENCY`` 1, ``GEN_SETTLE`` 2
      - abc bmc3
      - bounded, depth 64
-     - 82
+     - 80
    * - ``xbar_req_bank``
      - ``rl_xbar_req_bank`` as built (four sources, queues of four)
      - abc pdr
      - unbounded
-     - 29
+     - 34
    * - ``l2_wt``
      - ``rl_l2_wt`` as built (eight entries, two lines)
      - smtbmc yices
      - unbounded (k-induction, depth 8)
-     - 2.6
+     - 4.9
    * - ``scope_safety``
      - ``rl_scope`` at ``RL_FORMAL`` (two warps, four L1 MSHRs), safety
        properties
@@ -1131,7 +1131,7 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - ``rl_scope`` at ``RL_FORMAL``, bound of 11 cycles, ``STALL`` 1
      - abc bmc3
      - bounded, depth 32
-     - 81
+     - 104
    * - ``l2_pipe_replay``
      - ``rl_l2_pipe_replay`` at ``RL_FORMAL`` widths, ``DEPTH`` 4
      - smtbmc yices
@@ -1141,18 +1141,18 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - ``rl_xbar_rsp_port``, ``DEPTH`` 3, ``AGE_LIMIT`` 3
      - abc pdr
      - unbounded
-     - 103
+     - 104
    * - Cover tasks (``fifo_cover``, ``arb_cover``, ``sys_gen_cover_small``,
        ``xbar_req_bank_cover``, ``l2_wt_cover``, ``scope_cover``,
        ``l2_pipe_replay_cover``, ``xbar_rsp_port_cover``)
      - as above
      - smtbmc yices
      - depth 12, 24, 50, 16, 48, 16, 24 and 16
-     - 0.7, 0.9, 91, 7.5, 79, 5.1, 4.8 and 2.7
+     - 0.9, 1.2, 86, 11, 95, 5.9, 4.8 and 3.3
 
 The times are from one run of the target with two jobs (``FORMAL_JOBS=2``)
-on a shared machine with eight cores and a load average of about 5. The
-whole target took 4 minutes 48 seconds of wall-clock time. Earlier runs at a
+on a shared machine with eight cores and a load average of about 9. The
+whole target took 5 minutes 6 seconds of wall-clock time. Earlier runs at a
 load average of about 25 took up to three times as long per proof.
 
 FIFO
@@ -1305,7 +1305,7 @@ bound within 15 minutes. The cover task reaches a release fence and a parked
 release that each waited for an older acknowledgment, the parked one with
 younger stores of its warp in flight. A fence that waits on the counter of
 its new epoch instead of its old one, planted in a copy, fails the first
-property after five cycles.
+property after eight cycles.
 
 Replay queue
 ~~~~~~~~~~~~
