@@ -1056,7 +1056,7 @@ Some rules cannot be seen at the ports, or only loosely:
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys proofs of eight units at small sizes. Each
+``make formal`` runs SymbiYosys proofs of ten units at small sizes. Each
 proof is one task of a ``.sby`` file in ``dv/formal``, and each unit has a
 small harness module that instantiates it, assumes its input protocol and
 states the properties as immediate assertions. Yosys takes only immediate
@@ -1142,6 +1142,29 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - abc pdr
      - unbounded
      - 104
+   * - ``l1_mshr``
+     - ``rl_l1_mshr`` with ``rl_l1_fill``, ``RL_FORMAL`` sizes (four MSHRs,
+       two merge slots, four sets)
+     - abc pdr
+     - unbounded
+     - 167
+   * - ``l2_mshr``
+     - ``rl_l2_mshr`` with its entry table, read side, fill storage and
+       write-back buffer, ``RL_FORMAL`` sizes (four MSHRs, two write-back
+       entries, four sets)
+     - abc pdr
+     - unbounded
+     - 74
+   * - ``l2_mshr_bursts``
+     - as ``l2_mshr``, with the burst and read ID properties
+     - abc bmc3
+     - bounded, depth 13
+     - 151
+   * - ``l1_mshr_cover``, ``l2_mshr_cover``
+     - as above
+     - smtbmc yices
+     - depth 24 and 24
+     - 5.5 and 26
    * - Cover tasks (``fifo_cover``, ``arb_cover``, ``sys_gen_cover_small``,
        ``xbar_req_bank_cover``, ``l2_wt_cover``, ``scope_cover``,
        ``l2_pipe_replay_cover``, ``xbar_rsp_port_cover``)
@@ -1150,10 +1173,13 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - depth 12, 24, 50, 16, 48, 16, 24 and 16
      - 0.9, 1.2, 86, 11, 95, 5.9, 4.8 and 3.3
 
-The times are from one run of the target with two jobs (``FORMAL_JOBS=2``)
-on a shared machine with eight cores and a load average of about 9. The
-whole target took 5 minutes 6 seconds of wall-clock time. Earlier runs at a
-load average of about 25 took up to three times as long per proof.
+The times of every proof but the MSHR proofs are from one run of the target
+with two jobs (``FORMAL_JOBS=2``), before the MSHR proofs joined it, on a
+shared machine with eight cores and a load average of about 9. That run took
+5 minutes 6 seconds of wall-clock time, and earlier runs at a load average of
+about 25 took up to three times as long per proof. The five MSHR tasks, run
+alone two at a time, took 225 s on the same machine at a load average of
+about 10.
 
 FIFO
 ~~~~
@@ -1369,13 +1395,128 @@ age limit. The cover task reaches a beat pushed behind a full queue and
 leaving after other queues went first, and a queue passed over twice. A
 port that never pops bank 0's queue, planted in a copy, fails the proof.
 
+L1 MSHR file and fill stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness connects ``rl_l1_mshr`` and ``rl_l1_fill`` as the tile does and
+plays the rest of the pipeline. P1 fires at most one allocation, merge or
+invalidating access a cycle and only while it holds no replay. A replay is
+taken only as P1 empties, and the replay that carries an entry's last load
+retires the entry when it leaves P1, after any number of cycles. An
+allocation obeys the tile's rules: a free entry, no merge possible, no full
+usable entry, the way of the line's chain or else an unreserved way, and no
+second blocked entry. Addresses, sectors, warps and flashes are otherwise
+free. The crossbar answers every fetch with one beat per half in any order,
+marks the last, may end a fetch early with an error beat, and holds a beat
+until it is taken.
+
+The harness keeps its own shadow of every entry (line, way, the sectors
+invalidated by a flash or by an invalidating access to the line since
+allocation, and how many loads were placed and answered). The proved
+properties are:
+
+* No fill makes a sector valid that was invalidated after its entry was
+  allocated. A flash or an invalidating access in the same cycle as the fill
+  write counts as clearing the sector, because the tile applies it after the
+  fill.
+* A fill writes only an allocated entry, into the set and way of its line.
+* A replay is taken only for an entry with loads left to answer, only after
+  every beat of its fetch has been written, and names the entry's line and
+  way. An entry retires only once all of its loads have been answered, and
+  no entry takes more loads than it has merge slots.
+* One load, picked by the solver among all allocations and merges, carries
+  a tag no other load has. It is answered at most once, from its own entry,
+  with its warp, line and sectors, and its entry never retires before it has
+  been answered.
+
+Invariants that tie the shadow counts to the entries' counts and replay
+slot are stated on hierarchical references, so they are proved as well. The
+cover task reaches a fill of a stale sector, a fill drained from the holding
+buffer, the answer of a load merged into a full entry, every entry full with
+both merge slots used, the retirement of an entry that unblocks the next one
+on its line, and an early error beat. Each of four faults planted in copies
+and run once by BMC (abc bmc3, depth 20) failed the proof: a fill that
+ignores the stale bits, an allocation that ignores a flash in the same cycle,
+a store invalidation that skips sector 0, and a replay that stops one load
+early.
+
+The concurrent assertions ``a_fill_fresh``, ``a_merge_placed``,
+``a_answer_once`` and ``a_retire_answered`` at the end of ``rl_l1_mshr`` and
+``a_install_fresh`` at the end of ``rl_l1_fill`` state the same properties in
+every Verilator build. ``rl_l1_mshr`` keeps the shadow for them under
+``ifndef SYNTHESIS``: the sectors invalidated since allocation, and the loads
+placed in each entry with a replayed bit each. A replay must match a placed
+load that has not been replayed, and a retiring entry must have none left.
+
+L2 MSHR file
+~~~~~~~~~~~~
+
+The harness drives ``rl_l2_mshr`` through its ports only, so it does not
+depend on how the file is divided into modules. It plays the bank pipeline,
+a DRAM port and the host port. The pipeline allocates only when an entry is
+free (and a write-back entry, for a dirty victim), never for a line that a
+live MSHR holds, merges only into the entry that its lookup reports as
+accepting merges, sends a victim line only to an entry reserved in an
+earlier cycle, and reports a fill done only for a fill it has taken. The
+ports answer only bursts in flight, the bursts of one ID in order and with
+RLAST on the last beat, may interleave IDs, hold a host beat until it is
+taken, and send a B only for a write whose last W beat has gone. Line
+addresses are drawn from eight lines (two sets of four tags), because the
+unit only compares them. Readies, sectors, errors and reset are otherwise
+free.
+
+The harness keeps a shadow of every MSHR (alive from allocation to its fill
+done, line, way, window, generation, the sectors asked for, and whether its
+fill was taken), of the bursts in flight on every read ID, and of every
+write-back entry. The checked properties are:
+
+* An allocation takes an entry that is not alive, and an entry is offered
+  for allocation whenever one is not alive. The lookup hits exactly the line
+  of a live entry.
+* Every fill is the first of its entry and carries the entry's line, way,
+  window, generation and at least the sectors asked for by its allocation
+  and merges.
+* A write-back entry is reserved only when free and offered whenever one is
+  free. Its AW carries its own ID and line once its victim has arrived, W
+  beats follow accepted AWs, and its release comes exactly once, in the
+  cycle after its B. The entry itself is free again from the B on.
+
+These are proved unbounded by ``l2_mshr``. The burst properties are checked
+by ``l2_mshr_bursts``:
+
+* An allocation takes an entry whose read ID has no burst in flight, and
+  every fill comes only after every burst of its entry has returned.
+* Every DRAM or host read carries the ID of its own entry and this bank, for
+  a live entry without a fill, on the right port and for the entry's line,
+  with at most two bursts open on the ID.
+
+The second task checks all of the properties above and is bounded: none of
+them fails in the first 13 cycles after reset. The cover task shows that 13 cycles reach an entry used
+a second time after its fill and done, two bursts open on one ID, a host
+fill, a merge after the first burst has left, every MSHR and write-back
+entry in use, and a write-back entry reserved again in the cycle of its
+release. abc pdr did not close the burst and ID properties within ten
+minutes. It would need invariants that tie the shadow bursts to the
+entries' burst counts, beat pointers and the host beat queue, which the
+harness does not state because it sees only the ports. BMC needs
+about twice as long for each further cycle.
+
+The concurrent assertions ``a_alloc_quiet``, ``a_ar_live``,
+``a_host_ar_live``, ``a_fill_once`` and ``a_free_room`` at the end of
+``rl_l2_mshr`` and ``a_reserve_unheld``, ``a_free_room``, ``a_aw_unique``,
+``a_release_once`` and ``a_release_due`` at the end of ``rl_l2_wb`` state the
+same properties in every Verilator build, with the shadow under ``ifndef
+SYNTHESIS``.
+
 Assertions in the RTL
 ~~~~~~~~~~~~~~~~~~~~~
 
-Each proved property that the RTL can state on its own is also a concurrent
-assertion at the end of its module, so it runs in every unit and top-level
-test (both runners build with ``--assert``). Where it needs bookkeeping, the
-bookkeeping sits next to the assertions under ``ifndef SYNTHESIS``.
+The properties of the scope engine, replay queue and response port proofs
+that the RTL can state on its own, and the order properties of the FIFO,
+crossbar request and write-through proofs, are also concurrent assertions at
+the end of their modules. They run in every unit and top-level test, because
+both runners build with ``--assert``. Where an assertion needs bookkeeping,
+the bookkeeping sits next to it under ``ifndef SYNTHESIS``.
 
 .. list-table::
    :header-rows: 1
@@ -1428,6 +1569,19 @@ while lower warps keep releasing. Nothing in the engine keeps more than 255
 stores of one warp and epoch out of flight. The response port is proved at a
 queue depth and age limit smaller than built. The concurrent assertions at the
 end of each module are not part of these proofs.
+
+The L1 MSHR proof shows no progress: a load is never answered twice or lost
+at retirement, but nothing bounds how long its fetch or replay takes. It
+does not look at fill or replay data, and it takes a sector as valid when the
+fill stage installs it, because the tag and valid arrays stay outside the
+harness.
+
+The L2 MSHR burst and read ID properties are bounded at 13 cycles, and the
+proof shows no progress, so an entry that never produces its fill is not
+caught. It does not look at fill data,
+error bits or the error events. A host beat counts as returned once the
+unit's host queue has taken it, so a fill offered while a beat of its entry
+still waits in that queue would not be caught.
 
 Coverage
 --------
