@@ -1179,7 +1179,8 @@ shared machine with eight cores and a load average of about 9. That run took
 5 minutes 6 seconds of wall-clock time, and earlier runs at a load average of
 about 25 took up to three times as long per proof. The five MSHR tasks, run
 alone two at a time, took 225 s on the same machine at a load average of
-about 10.
+about 10. With every proof in, the whole target took 7 minutes 16 seconds
+with two jobs.
 
 FIFO
 ~~~~
