@@ -19,6 +19,13 @@ HERE = Path(__file__).resolve().parent
 
 # Name, .sby file, task, what kind of proof it is; the longest go first
 PROOFS = [
+    ("scope_bound", "scope.sby", "bound", "bounded (abc bmc3, depth 32)"),
+    ("xbar_rsp_port_small", "xbar_rsp_port.sby", "small", "unbounded (abc pdr)"),
+    ("scope_safety", "scope.sby", "safety", "unbounded (abc pdr)"),
+    ("scope_cover", "scope.sby", "cover", "cover, depth 16"),
+    ("xbar_rsp_port_cover", "xbar_rsp_port.sby", "cover", "cover, depth 16"),
+    ("l2_pipe_replay", "l2_pipe_replay.sby", "induct", "unbounded (smtbmc k-induction, depth 4)"),
+    ("l2_pipe_replay_cover", "l2_pipe_replay.sby", "cover", "cover, depth 24"),
     ("l1_mshr", "l1_mshr.sby", "prove", "unbounded (abc pdr)"),
     ("l2_mshr", "l2_mshr.sby", "prove", "unbounded (abc pdr)"),
     ("l2_mshr_bursts", "l2_mshr.sby", "bursts", "bounded (abc bmc3, depth 13)"),

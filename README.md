@@ -144,9 +144,6 @@ Synthesis figures are before placement, with no wire delay.
   `dv/mutants/prove.py`); 35 with eqy, 33 with the Yosys `equiv_make` and
   `equiv_simple` passes, because eqy did not finish on the scope engine's
   20,943 partitions.
-- The formal proofs of FIFO order, crossbar order and write-through order use
-  a scoreboard in their harnesses, so those three properties are not
-  concurrent assertions in the RTL.
 - The L2 MSHR file's burst and read ID properties (no fill before its
   bursts return, read IDs of live entries only, at most two bursts per ID)
   are proved only to 13 cycles after reset (`make formal`,
