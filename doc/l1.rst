@@ -292,6 +292,26 @@ still merge into the first.
 The pass costs one P1 cycle for every parked release, during which the port
 takes no request.
 
+The gain shows in a release-heavy mix. In ``test_release_mix_hit_rate`` each
+of the four CUs sends 1,500 requests over 16 shared lines, 55% workgroup
+loads, 20% relaxed stores and 25% store-releases, and the testbench counts a
+load as a hit when it is answered within 10 cycles, which no load that goes to
+the L2 can be. The same stream with relaxed stores in place of the releases
+gives the hit rate without any release.
+
+.. list-table:: Workgroup-load hit rate of the release mix (``make test``)
+   :header-rows: 1
+
+   * - Design
+     - 25% store-releases
+     - Relaxed stores only
+   * - Whole L1 cleared as a release parks
+     - 0.9% (30 of 3,305)
+     - 39.4% (1,304 of 3,311)
+   * - Sectors of the release cleared by a pass
+     - 34.1% (1,127 of 3,305)
+     - 39.4% (1,304 of 3,311)
+
 Scope engine
 ------------
 
