@@ -525,14 +525,13 @@ longer and counts as a miss, so the latency count is a lower bound.
        workgroup loads answered within 10 cycles in both. The scoreboard
        checks every value, and the test has no bound of its own
 
-In a run of ``make test`` on the design where a parked release clears the
-whole L1 (see the README's known issues), ``test_parked_release_keeps_hits``
-fails: 0 of 768 loads hit in the rounds with a release and 384 of 384 in the
-rounds without, and the shortest latency of a load that read the L2 was 20
-cycles. It is listed in
-``dv/cocotb/known_failures.txt``. In the same run, 0.9% of the workgroup loads
-of the release mix were answered within 10 cycles, against 39.4% with relaxed
-stores only.
+An earlier design cleared the whole L1 as a release parked. On it,
+``test_parked_release_keeps_hits`` failed with 0 of 768 loads hitting in the
+rounds with a release and 384 of 384 in the rounds without, and the shortest
+latency of a load that read the L2 was 20 cycles. With the clear pass of the
+release's own sectors it passes. The release mix went from 0.9% to 34.1% of
+workgroup loads answered within 10 cycles, against 39.4% with relaxed stores
+only (the L1 note, Parked releases, has the table).
 
 System-scope tests
 ~~~~~~~~~~~~~~~~~~
