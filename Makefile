@@ -61,10 +61,17 @@ test-model:
 
 UNITS := common xbar l1 l2 l2_mshr l2_wt atom csr sys
 
-test-units: $(addprefix unit-,$(UNITS))
+# The tile and bank suites run once more at the RL_LAYOUT sizes that make pnr
+# lays out
+LAYOUT_UNITS := l1 l2
+
+test-units: $(addprefix unit-,$(UNITS)) $(patsubst %,unit-%-layout,$(LAYOUT_UNITS))
 
 unit-%:
 	$(PYTHON) dv/unit/$*/run.py --build $(BUILD)/unit/$*
+
+$(patsubst %,unit-%-layout,$(LAYOUT_UNITS)): unit-%-layout:
+	$(PYTHON) dv/unit/$*/run.py --build $(BUILD)/unit/$*-layout --size RL_LAYOUT
 
 # Line and branch coverage of the RTL from the unit and top-level suites, outside CI
 COVERAGE_JOBS ?= $(JOBS)
@@ -130,9 +137,10 @@ model:
 SYN_DESIGN ?= $(TOP)
 SYN_BUILD  ?= $(BUILD)/synth
 SYN_CORES  ?= 2
+SYN_SIZE   ?=
 SYN_FLOW    = $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/config.mk RL_ROOT=$(CURDIR) \
-              DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(SYN_CORES)
+              DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(SYN_CORES) RL_SIZE=$(SYN_SIZE)
 SYN_EXPECT  = $(if $(filter rl_top,$(SYN_DESIGN)),--expect 'g_tile*u_l1' u_xbar 'g_bank*u_bank' 'g_dram*u_mux' u_csr)
 
 .PHONY: synth mutants
@@ -141,6 +149,24 @@ synth:
 	mkdir -p $(SYN_BUILD)
 	$(SYN_FLOW) synth vars
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/report.py --work $(SYN_BUILD) --design $(SYN_DESIGN) $(SYN_EXPECT)
+
+# Layout on ASAP7 at the RL_LAYOUT sizes, outside CI: the bank, then the tile,
+# each in a folder of its own under PNR_BUILD, up to the flow's final report
+PNR_DESIGN ?= rl_l2_bank rl_l1
+PNR_BUILD  ?= $(BUILD)/pnr
+PNR_CORES  ?= 2
+PNR_FLOW    = $(MAKE) -C $(PNR_BUILD)/$$design -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk RL_ROOT=$(CURDIR) \
+              DESIGN_NAME=$$design NUM_CORES=$(PNR_CORES) RL_SIZE=RL_LAYOUT RL_RESET_TIMED=1
+
+.PHONY: pnr
+pnr:
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }
+	set -e; for design in $(PNR_DESIGN); do \
+	  mkdir -p $(PNR_BUILD)/$$design; \
+	  $(PNR_FLOW) logs/asap7/$$design/base/6_report.log; \
+	  $(PYTHON) syn/pnr_report.py --work $(PNR_BUILD)/$$design --design $$design; \
+	done
 
 # Planted faults of the units whose own tests pass
 MUTANT_UNITS ?= common xbar l1 l2 l2_mshr atom csr sys

@@ -36,7 +36,7 @@ package rl_pkg;
   localparam int unsigned L2_MSHRS = 16;
   localparam int unsigned L2_WB = 2;
   localparam int unsigned L2_REPLAY = 12;
-  localparam int unsigned L2_PAYLOAD = 2;
+  localparam int unsigned L2_PAYLOAD = 4;
   localparam int unsigned L2_WT = 4;
   localparam int unsigned XREQ_DEPTH = 4;
   localparam int unsigned XRSP_DEPTH = 6;

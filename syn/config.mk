@@ -13,7 +13,10 @@ RL_FILE_LIST ?= $(RL_ROOT)/rtl/rl.f
 RL_SOURCES    = $(shell grep -v '^[[:space:]]*\(#\|$$\)' $(RL_FILE_LIST))
 
 export VERILOG_FILES   = $(addprefix $(RL_ROOT)/,$(RL_SOURCES))
-export VERILOG_DEFINES = -D SYNTHESIS
+# RL_SIZE names a reduced size set of rl_pkg (RL_LAYOUT), empty for the product
+RL_SIZE ?=
+
+export VERILOG_DEFINES = -D SYNTHESIS $(if $(RL_SIZE),-D $(RL_SIZE))
 export SDC_FILE        = $(RL_ROOT)/syn/constraints.sdc
 
 # Synthesis
@@ -37,3 +40,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 # Layout
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+
+# The reset is timed from the floorplan on, set by make pnr (see the SDC)
+export RL_RESET_TIMED ?= 0
+
+# Figures of make pnr, written after the final report for syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(RL_ROOT)/syn/pnr_figures.tcl

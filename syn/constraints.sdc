@@ -29,8 +29,15 @@ set_output_delay -min $out_min -clock i_clk [all_outputs]
 
 # Reset
 # The reset net reaches every control register and gets its buffer tree only
-# during placement, so its delay before placement means nothing. We leave it
-# untimed here, and it has to be timed again once it is buffered.
+# during placement, so its delay before placement means nothing and we leave it
+# untimed for synthesis. make pnr sets RL_RESET_TIMED, and from the floorplan on
+# the reset is timed like any other input.
+set reset_timed [expr {[info exists ::env(RL_RESET_TIMED)] && $::env(RL_RESET_TIMED)}]
 if {[llength $reset_port] > 0} {
-  set_false_path -from $reset_port
+  if {$reset_timed} {
+    set_input_delay -max $io_max -clock i_clk $reset_port
+    set_input_delay -min $in_min -clock i_clk $reset_port
+  } else {
+    set_false_path -from $reset_port
+  }
 }

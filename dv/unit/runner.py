@@ -31,6 +31,9 @@ To join the suite, the unit's name goes into UNITS in the Makefile, which runs
 the unit name their tests as unit:<name>:<test>, and the unit goes into
 MUTANT_UNITS once its own tests pass.
 
+--size names a reduced size set of rl_pkg (RL_LAYOUT): the testbench is built
+with that define, and the tests read the set's counts through sizes.py.
+
 A run prints "<name>: N passed, N failed" from the results file and fails when
 a test failed, no test ran or the simulator left no results file.
 """
@@ -95,6 +98,7 @@ def main(unit, argv=None):
     parser.add_argument("--test", default=None, help="run only this test (or a comma-separated list)")
     parser.add_argument("--seed", default=unit.seed, type=int, help="Python random seed")
     parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
+    parser.add_argument("--size", default="", help="size set of rl_pkg to build with (RL_LAYOUT)")
     args = parser.parse_args(argv)
 
     from cocotb_tools.runner import get_runner
@@ -120,7 +124,8 @@ def main(unit, argv=None):
         sources=source_paths(unit),
         hdl_toplevel=unit.top,
         build_dir=build,
-        build_args=BASE_BUILD_ARGS + unit.build_args + (COVERAGE_ARGS if args.coverage else []),
+        build_args=BASE_BUILD_ARGS + unit.build_args + (COVERAGE_ARGS if args.coverage else [])
+        + ([f"-D{args.size}"] if args.size else []),
         parameters=unit.parameters,
         timescale=unit.timescale,
         always=True,
@@ -136,7 +141,7 @@ def main(unit, argv=None):
             testcase=args.test,
             seed=args.seed,
             plusargs=plusargs,
-            extra_env={"PYTHONDONTWRITEBYTECODE": "1"},
+            extra_env={"PYTHONDONTWRITEBYTECODE": "1", "RL_SIZE": args.size},
             results_xml=str(results),
         )
         simulator_failed = False

@@ -1,0 +1,67 @@
+# Layout figures for syn/pnr_report.py, one per line, after the final report
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set path $::env(REPORTS_DIR)/6_rl_figures.rpt
+set out [open $path w]
+
+# Cells, macros and area
+set cells 0
+set physical 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {[$master getType] in {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL} ||
+             [string match ENDCAP* [$master getType]]} {
+    incr physical
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+set die [$block getDieArea]
+puts $out [format "cells %d" $cells]
+puts $out [format "physical %d" $physical]
+puts $out [format "macros %d" $macros]
+puts $out [format "die %.1f %.1f" [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
+puts $out [format "core_area %.1f" $core_area]
+puts $out [format "cell_area %.1f" $cell_area]
+puts $out [format "macro_area %.1f" $macro_area]
+if {$core_area > 0} {
+  puts $out [format "utilization %.1f" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+} else {
+  puts $out "utilization unknown, no core area"
+}
+
+# Signal nets with two or more pins, and how many of them carry wires
+set nets 0
+set routed 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL" || [$net isSpecial]} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] ne "NULL"} {
+    incr routed
+  }
+}
+puts $out [format "nets %d routed %d" $nets $routed]
+
+# Worst setup and hold slack per corner
+foreach corner $::env(CORNERS) {
+  set setup [sta::worst_slack -corner $corner -max]
+  set hold [sta::worst_slack -corner $corner -min]
+  puts $out [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
+}
+close $out
+puts "Layout figures written to $path"
