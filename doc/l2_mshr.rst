@@ -12,6 +12,34 @@ as one fill. Two banks share each DRAM port through ``rl_mem_mux``. Window
 stores and atomics leave the bank through its write-through unit
 (``rl_l2_wt``), described at the end.
 
+``rl_l2_mshr`` only joins four blocks and merges their error events into one
+stream.
+
+.. list-table:: Blocks of the MSHR file
+   :header-rows: 1
+
+   * - Module
+     - Contains
+   * - ``rl_l2_mshr_table``
+     - The 32 entries (line address, way, window bit, generation, burst and
+       fill state), the lookup, the free entry and every state change
+   * - ``rl_l2_mshr_read``
+     - The AR arbiters and registers of the DRAM and host ports, the host R
+       queue, and the steering of each R beat to its MSHR and sector
+   * - ``rl_l2_mshr_fill``
+     - Fill storage, the read-out arbiter and the fill output register
+   * - ``rl_l2_wb``
+     - The write-back buffer
+
+Only the table holds MSHR state. The read side and fill storage see each
+entry through the table's per-entry outputs, and they report what happened to
+an entry on ports: an AR taken on either port (load strobe, one-hot grant,
+first and last sector), an R beat (one-hot MSHR, RLAST, error), and a fill
+picked, abandoned or accepted. Each entry applies these in its own update.
+The table raises the AR and read-out requests, so allocation, release and the
+AR IDs can be followed at the ports of the three blocks. The types they share
+are in ``rl_l2_mshr_pkg``.
+
 MSHRs
 -----
 
@@ -193,6 +221,36 @@ pushes its bank into a four-entry queue, and W beats are taken only from the
 bank at the head of that queue until WLAST. R and B are registered from the
 port and sent to the bank named by ID bit 5, which is ``BANK[0]``. Every
 channel moves one beat a cycle when nothing stalls.
+
+The same module shares the host port among all four banks inside ``rl_sys``.
+It has two parameters, the number of sources ``N_SOURCE`` (a power of two,
+two or more) and the port's ID width ``ID_W``, and it takes the source index
+from the top bits of the port's ID. The defaults (two sources, the 6-bit DRAM
+IDs) give the DRAM port, where the index is bit 5. The host port uses four
+sources and the 7-bit host IDs, where the index is bits 6 and 5, which is
+``BANK[1:0]``.
+
+.. list-table:: Instances of ``rl_mem_mux``
+   :header-rows: 1
+
+   * - Instance
+     - ``N_SOURCE``
+     - ``ID_W``
+     - Source index
+   * - ``g_dram[0..1].u_mux`` (DRAM ports)
+     - 2
+     - 6
+     - ID bit 5
+   * - ``u_sys.u_host`` (host port)
+     - 4
+     - 7
+     - ID bits 6 and 5
+
+Besides the AXI rules on its port, the module checks the same rules on what
+each source presents, that a source's AR and AW IDs carry its own index in
+the bits from the index up (so a DRAM ID fits the 6-bit port), one grant per
+channel, that W beats follow the AW order without interleaving bursts, and
+that its readies and valids are low in reset.
 
 Timing and throughput
 ---------------------

@@ -375,10 +375,6 @@ package rl_pkg;
   function automatic logic [WARP_IDX_W-1:0] warp_idx(input logic [WARP_W-1:0] warp);
     return warp[WARP_IDX_W-1:0];
   endfunction
-
-  function automatic logic is_dram_port_of(input logic [BANK_W-1:0] bank);
-    return bank[1];
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
