@@ -118,12 +118,15 @@ names ``i_clk`` and ``i_rst_n`` and finds the other ports itself.
      - -2 % (-62.5 ps)
      - The neighbor's hold time plus the clock skew between blocks
 
-Delays apply to every data port. The clock and reset ports get none.
+Delays apply to every data port. The clock port gets none, and the reset port
+gets them only in layout.
 
-There is one timing exception. ``i_rst_n`` is a false path. The reset reaches
-every control register and gets its buffer tree only during placement, so its
-delay in an unplaced netlist means nothing. Note that this exception is carried
-into the layout SDC, where the buffered reset has to be timed again.
+There is one timing exception, and it applies before placement only.
+``i_rst_n`` is a false path in synthesis, because the reset reaches every
+control register and gets its buffer tree only during placement, so its delay
+in an unplaced netlist means nothing. ``make pnr`` sets ``RL_RESET_TIMED``, and
+the same SDC then gives the reset the input delays of a data port instead, so
+from the floorplan on it is timed like any other input.
 
 Before placement there is no wire delay and no clock skew, so a small positive
 slack here is no promise for layout.
@@ -171,6 +174,191 @@ while no failing endpoint is listed. ``make synth`` passes ``--expect`` so
 that it also fails if no kept instance is left of a tile, the crossbar, a
 bank, a port multiplexer or the register block. A negative slack is printed but does not
 fail the run.
+
+Layout
+------
+
+``make pnr`` takes one L2 bank and then one L1 tile through the rest of the
+stock ORFS flow: floorplan with automatic macro placement, placement, clock
+tree, global and detailed routing, and the flow's final report, which times
+the design at both corners with parasitics extracted by OpenRCX. It reads the
+same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth`` and runs
+outside CI. No GDS is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``PNR_DESIGN``
+     - ``rl_l2_bank rl_l1``
+     - Units laid out, one after the other
+   * - ``PNR_BUILD``
+     - ``$(BUILD)/pnr``
+     - Work folder, with one subfolder per unit
+   * - ``PNR_CORES``
+     - 2
+     - Threads given to the flow
+
+The layout settings of ``syn/config.mk`` are few. The core is sized for 40 %
+utilization of cells and macros together (``CORE_UTILIZATION``), placement
+aims at the platform's density of 0.60, and macros keep a 2 µm halo.
+``RL_RESET_TIMED`` switches the reset from a false path to a timed input (see
+Constraints), and ``POST_FINAL_REPORT_TCL`` adds ``syn/pnr_figures.tcl`` to the
+final report step.
+
+Layout sizes
+~~~~~~~~~~~~
+
+A full tile is 145,560 cells after synthesis and a full bank 217,479, while
+routing about 60,000 ASAP7 cells already takes about 18 GB on a 24 GiB machine.
+``make pnr`` therefore builds both units with ``RL_LAYOUT`` defined, which
+selects the layout size set of ``rl_pkg``. A size set changes counts only, and
+every width and index derived from a count follows it. Every structure,
+pipeline stage, macro kind and datapath width stays, so the paths that set the
+clock are those of the full design. That means 64 B beats, 128 B lines,
+40-bit addresses, 16 L2 ways, the 6-bit warp field and every port width. A
+third set, ``RL_FORMAL``, is the smallest one in which requests still collide,
+for proofs of single units. ``make lint`` checks both reduced sets, and
+``make test`` runs the tile and bank suites once more at the layout sizes
+(``unit-l1-layout``, ``unit-l2-layout``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Product
+     - ``RL_LAYOUT``
+     - ``RL_FORMAL``
+   * - Warps (``N_WARP``)
+     - 48
+     - 8
+     - 2
+   * - L1 sets (``L1_SETS``)
+     - 64
+     - 64
+     - 4
+   * - L1 MSHRs and merge slots each
+     - 32, 8
+     - 8, 4
+     - 4, 2
+   * - L1 crossbar request queue (``L1_XQ_DEPTH``)
+     - 4
+     - 2
+     - 2
+   * - L2 sets (``L2_SETS``)
+     - 64
+     - 16
+     - 4
+   * - L2 MSHRs, write-back entries
+     - 32, 4
+     - 16, 2
+     - 4, 2
+   * - Replay queue, payload entries
+     - 48, 4
+     - 12, 4
+     - 6, 2
+   * - Write-through entries
+     - 8
+     - 4
+     - 2
+   * - Crossbar request and response queues
+     - 4, 6
+     - 4, 6
+     - 2, 2
+
+Some counts follow from the macros and the rules of the pipeline.
+
+* The L1 keeps its 64 sets, because its data array is one 256-row
+  fakeram7_256x256 per sector column, 64 sets of four ways. The L2 data array
+  at 16 sets is one such macro per column instead of four, so the bank loses
+  the 4:1 row multiplexer behind the macros, which is the one structure that
+  the layout does not have.
+* 16 L2 MSHRs keep the fill storage in fakeregfile_64x64 macros. At 8 its two
+  columns would hold 4,096 bits each, which the RAM wrapper keeps in flops.
+  The L1 merge list at 8 MSHRs of 4 slots is 576 bits and sits in flops,
+  like every other array of 4,096 bits or less.
+* The L2 input takes a beat only while the replay queue has 5 free entries
+  (two beats in its FIFO and three new requests in P1 to P3), so the
+  replay queue must be deeper than 5. ``RL_FORMAL`` uses 6.
+* A bank sends a response only with credits for two beats, so
+  ``XRSP_DEPTH`` is at least 2.
+* The layout set keeps the 4 payload entries of the bank's input, because
+  one atomic a cycle to one address needs all four. With two the bank
+  managed 0.5 atomics a cycle in the bank suite.
+* Streaming misses from a 200-cycle memory needs about 23 lines in flight
+  per bank, so 16 MSHRs cannot keep a DRAM port 85 % busy. The bank suite's
+  streaming test (``test_stream``) is expected to fail at the layout sizes,
+  where it measured 9.4 lines in flight and 33 % busy.
+* The tile's response line buffer keeps 4 lines in every set. P1 and P2
+  reserve their lines before they push, so a hit a cycle needs room for the
+  line being drained and the two behind it, and the room check is strict.
+
+The RAM wrappers leave the top rows of a macro unused when an array is
+shallower than one macro, for example the 16-row tag array of the bank or the
+16-row parking register file of a tile with 8 warps.
+
+The two layout-size suites are the product's tile and bank suites built with
+``RL_LAYOUT`` (``--size`` of the unit runner). The tests read the counts of the
+set they were built with from ``rl_pkg`` through ``dv/unit/sizes.py``, so no
+count is repeated in Python. Where a test names more warps than the build has,
+a warp folds into the warps there are and its tag moves on, so keys stay
+distinct, and the tile's random test queues its 3,000 requests in batches
+that leave every queued request a warp and tag of its own. The bank's set
+numbers fold into its sets in the same way. The merge and MSHR-file tests take
+their sizes from the counts, and the bank's dirty-eviction test loads more
+lines of the set until every dirty line has been written back, because with
+two write-back entries a clean line can leave first. At the product's sizes
+every test does what it did before.
+
+Synthesized at the layout sizes (``make synth SYN_DESIGN=<unit>
+SYN_SIZE=RL_LAYOUT``), the tile and the bank are still well above 50,000
+cells, because most of their cells sit in structures whose size does not
+depend on any count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+     - Cells in structures without a count
+   * - ``rl_l1``
+     - 85,302
+     - 16
+     - +806.1
+     - 64,647: request checker, P1 and fill stages, response line buffer,
+       crossbar request queue
+   * - ``rl_l2_bank``
+     - 129,758
+     - 24
+     - +624.7
+     - 58,857: P0 to P5 stages with the data stage and atomic ALU, input FIFO
+
+In the tile, counts reach only the MSHR file (8,328 cells) and the scope
+engine (12,321). In the bank they reach the MSHR file with its write-back
+buffer (34,209), the payload store of the input (12,738), the replay queue
+(7,637) and the write-through unit (16,304). Even with every count at its
+``RL_FORMAL`` value the tile would stay above 70,000 cells and the bank above
+90,000.
+
+Reading the layout reports
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the flow's final report, ``syn/pnr_figures.tcl`` writes the figures of
+the layout to ``6_rl_figures.rpt``, one per line. These are the standard
+cells, the physical cells (taps and fillers), the macros, the die, the core,
+cell and macro areas with the utilization, the signal nets with at least two
+pins and how many of them have wires, and the worst setup and hold slack at
+each corner. ``syn/pnr_report.py`` then reads that file, the router's
+violation report ``5_route_drc.rpt``, the router's final violation count in
+its log and the worst slack of the flow's ``6_finish.rpt``. It checks that
+the two violation counts agree and that the worst slack over the corners is
+the flow's own, and prints a table. It fails on a missing report, a missing
+figure or an unparsed line, and also when a net has no wires, the router left
+a violation, or a corner has negative setup or hold slack.
 
 Results
 -------

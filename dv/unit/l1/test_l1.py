@@ -13,15 +13,19 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
+from sizes import package_sizes
 
 OP_LOAD, OP_STORE, OP_ATOMIC, OP_FENCE = 0, 1, 2, 3
 SCOPE_WG, SCOPE_DEVICE, SCOPE_SYSTEM = 0, 1, 2
 SEM_RELAXED, SEM_ACQUIRE, SEM_RELEASE, SEM_ACQ_REL = 0, 1, 2, 3
 AOP_ADD, AOP_XCHG = 0, 8
 ERR_MALFORMED = 1
-N_WARP = 48
+SIZES = package_sizes()
+N_WARP = SIZES["N_WARP"]
+L1_MSHRS = SIZES["L1_MSHRS"]
+L1_MERGE = SIZES["L1_MERGE"]
 N_BANK = 4
-XREQ_DEPTH = 4
+XREQ_DEPTH = SIZES["XREQ_DEPTH"]
 RELEASE_SEMS = (SEM_RELEASE, SEM_ACQ_REL)
 ACQUIRE_SEMS = (SEM_ACQUIRE, SEM_ACQ_REL)
 
@@ -31,6 +35,12 @@ def bank_of(laddr):
     for pair in range(33 // 2):
         fold ^= (laddr >> (2 * pair)) & 3
     return fold ^ ((laddr >> 32) & 1)
+
+
+def warp_key(warp, tag):
+    """Key of a test's warp in a build with fewer warps: the warp folds into the
+    warps there are and the tag moves on, so keys stay distinct."""
+    return warp % N_WARP, tag + 16 * (warp // N_WARP)
 
 
 def line_addr(laddr):
@@ -648,22 +658,22 @@ async def test_store_invalidates(dut):
 async def test_merge_eight(dut):
     env = await start(dut, latency=(200, 200))
     line = 0x777
-    for warp in range(10):
-        env.load(line, 0b0001, key=(warp, warp))
+    for warp in range(L1_MERGE + 2):
+        env.load(line, 0b0001, key=warp_key(warp, warp))
     await env.run()
     fills = fills_for(env, line)
     assert len(fills) == 1, f"expected one fetch, got {fills}"
-    assert env.stall_cycles > 0, "a tenth merge should stall on a full merge list"
+    assert env.stall_cycles > 0, "merges past the merge list should stall"
 
 
 @cocotb.test()
 async def test_stale_and_holding(dut):
     env = await start(dut, latency=(60, 60))
     line = 0x2A5
-    for warp in range(8):
-        env.load(line, 0b0011, key=(warp, 1))
-    env.store(line, 0b0001, key=(20, 2))
-    env.load(line, 0b0011, key=(21, 3))
+    for warp in range(min(8, L1_MERGE)):
+        env.load(line, 0b0011, key=warp_key(warp, 1))
+    env.store(line, 0b0001, key=warp_key(20, 2))
+    env.load(line, 0b0011, key=warp_key(21, 3))
     # The younger fill returns right behind the older one, while it replays
     await env.run(until=lambda: env.fills, limit=500)
     env.latency = (1, 1)
@@ -698,9 +708,9 @@ async def test_two_blocked_fills(dut):
     lines = (0x2C4, 0x3D5)
     for index, other in enumerate(lines):
         env.delay_fill(other, 300)
-        env.load(other, 0b0011, key=(10 + index, 1))
-        env.store(other, 0b0001, key=(12 + index, 1))
-        env.load(other, 0b0011, key=(14 + index, 1))
+        env.load(other, 0b0011, key=warp_key(10 + index, 1))
+        env.store(other, 0b0001, key=warp_key(12 + index, 1))
+        env.load(other, 0b0011, key=warp_key(14 + index, 1))
     await env.run(limit=2000)
     assert all(len(fills_for(env, other)) == 2 for other in lines), env.fills
 
@@ -713,13 +723,13 @@ async def test_fill_port_with_held_bank(dut):
     # response port, because in the system the held bank may be waiting for it.
     line, other = 0x4E1, 0x4E2
     env.hold_bank(bank_of(other))
-    env.load(line, 0b0011, key=(20, 1))
-    env.store(line, 0b0001, key=(21, 1))
-    env.load(line, 0b0011, key=(22, 1))
-    env.store(line, 0b0001, key=(23, 1))
-    env.load(line, 0b0011, key=(24, 1))
+    env.load(line, 0b0011, key=warp_key(20, 1))
+    env.store(line, 0b0001, key=warp_key(21, 1))
+    env.load(line, 0b0011, key=warp_key(22, 1))
+    env.store(line, 0b0001, key=warp_key(23, 1))
+    env.load(line, 0b0011, key=warp_key(24, 1))
     for warp in range(25, 35):
-        env.store(other, 0b0001, key=(warp, 1))
+        env.store(other, 0b0001, key=warp_key(warp, 1))
     await env.run(cycles=300, until_idle=False)
     env.free_bank(bank_of(other))
     await env.run(limit=2000)
@@ -823,10 +833,11 @@ async def test_acquire_clears_l1(dut):
 @cocotb.test()
 async def test_full_mshr_file(dut):
     env = await start(dut, latency=(150, 150))
-    for index in range(40):
+    count = L1_MSHRS + 8
+    for index in range(count):
         env.load(0x1000 + index, 0b0001)
     await env.run()
-    assert len(env.fills) == 40
+    assert len(env.fills) == count
     assert env.stall_cycles > 0
 
 
@@ -906,8 +917,12 @@ async def test_random(dut):
     env = await start(dut, seed=seed, latency=(3, 80), take_prob=0.7, gap_prob=0.05,
                       sys_delay=6)
     lines = random_lines(env.rng)
-    random_traffic(env, count, lines, poison_rate=0.05)
-    await env.run()
+    # Every queued request holds a warp and tag of its own, so a build with
+    # few warps takes the traffic in batches
+    batch = N_WARP * 128
+    for first in range(0, count, batch):
+        random_traffic(env, min(batch, count - first), lines, poison_rate=0.05 if first == 0 else 0.0)
+        await env.run()
     dut._log.info("random: %d responses, %d fills, %d holding cycles, %d stall cycles, "
                   "%d L1 clears, longest release wait %d",
                   env.responses, len(env.fills), env.hold_cycles, env.stall_cycles,

@@ -7,8 +7,8 @@ requests of its warp when it completes.
 
 import cocotb
 
-from test_l1 import (OP_LOAD, SCOPE_DEVICE, SCOPE_SYSTEM, SCOPE_WG, SEM_ACQ_REL, SEM_ACQUIRE,
-                     SEM_RELEASE, bank_of, fills_for, start)
+from test_l1 import (N_WARP, OP_LOAD, SCOPE_DEVICE, SCOPE_SYSTEM, SCOPE_WG, SEM_ACQ_REL,
+                     SEM_ACQUIRE, SEM_RELEASE, bank_of, fills_for, start)
 
 FENCE_TARGET = 4
 
@@ -24,7 +24,12 @@ def lines_in_bank(bank, count, base=0x100):
 
 
 def key(env, warp):
-    return env.free_key(warp=warp)
+    return env.free_key(warp=warp % N_WARP)
+
+
+def other_warp(warp):
+    """A warp other than warp 0, folded into the warps of the build."""
+    return warp if warp < N_WARP else 1 + warp % (N_WARP - 1)
 
 
 def fence_latency(fence, stores):
@@ -284,7 +289,7 @@ async def test_fence_latency(dut):
                             key=key(env, 0)) for _ in range(rng.randrange(1, 4))]
         fence = env.fence(SEM_RELEASE, SCOPE_DEVICE, key=key(env, 0))
         for _ in range(12):
-            env.load(rng.choice(resident), 0b1111, key=env.free_key(warp=rng.randrange(8, 40)))
+            env.load(rng.choice(resident), 0b1111, key=env.free_key(warp=other_warp(rng.randrange(8, 40))))
         await env.run()
         latency = fence_latency(fence, stores)
         if latency is not None:

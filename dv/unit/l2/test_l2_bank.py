@@ -14,10 +14,15 @@ from cocotbext.axi import AxiBus, AxiRam
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "atom"))
 from atom_model import (AOP_ADD, AOP_CAS, AOP_FADD16X2, AOP_FADD32, AOP_SMIN, AOP_UMAX, AOP_XOR,  # noqa: E402
                         atomic as atomic_new)
+from sizes import package_sizes  # noqa: E402
 
+SIZES = package_sizes()
 N_CU = 4
 N_BANKS = 2
-XRSP_DEPTH = 6
+XRSP_DEPTH = SIZES["XRSP_DEPTH"]
+L2_SETS = SIZES["L2_SETS"]
+SET_W = (L2_SETS - 1).bit_length()
+MSHR_W = (SIZES["L1_MSHRS"] - 1).bit_length()
 LINE = 128
 SECTOR = 32
 OP_LOAD, OP_STORE, OP_ATOMIC = 0, 1, 2
@@ -36,11 +41,11 @@ FP32_SPECIAL = [0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x7F7FFFFF, 0xFF
 FP16_SPECIAL = [0x0000, 0x8000, 0x3C00, 0xBC00, 0x7BFF, 0x0001, 0x03FF, 0x0400, 0x7C00,
                 0xFC00, 0x7E00, 0x7D01, 0x1400]
 
-REQ_FIELDS = [("warp", 6), ("tag", 8), ("fill", 1), ("mshr", 5), ("epoch", 1),
+REQ_FIELDS = [("warp", 6), ("tag", 8), ("fill", 1), ("mshr", MSHR_W), ("epoch", 1),
               ("op", 3), ("aop", 4), ("asize", 1), ("scope", 2), ("sem", 2),
               ("laddr", 33), ("sectors", 4), ("src", 2), ("half", 1), ("last", 1),
               ("be", 64), ("data", 512)]
-RSP_FIELDS = [("warp", 6), ("tag", 8), ("fill", 1), ("mshr", 5), ("epoch", 1),
+RSP_FIELDS = [("warp", 6), ("tag", 8), ("fill", 1), ("mshr", MSHR_W), ("epoch", 1),
               ("op", 3), ("dst", 2), ("half", 1), ("err", 1), ("last", 1), ("data", 512)]
 
 
@@ -67,7 +72,8 @@ def bank_of(laddr):
 
 
 def laddr_of(bank, set_idx, tag):
-    laddr = (tag << 8) | (set_idx << 2)
+    # A build with fewer sets folds the tests' set numbers into the sets it has
+    laddr = (tag << (2 + SET_W)) | ((set_idx % L2_SETS) << 2)
     return laddr | (bank ^ bank_of(laddr))
 
 
@@ -640,11 +646,18 @@ async def test_dirty_eviction(dut):
     for laddr in victims:
         bench.store(laddr, 0xB)
     await bench.drain()
-    # Sixteen more lines of the set push the dirty lines out
-    for tag in range(4, 24):
-        bench.load(line(17, tag), 0xF)
-    await bench.drain()
-    await ClockCycles(dut.clk, 100)
+    # Sixteen more lines of the set push the dirty lines out. With fewer
+    # write-back entries a dirty line can stay while a clean one leaves, so
+    # more lines follow until every dirty line has been written back.
+    first_tag = 4
+    for _ in range(3):
+        for tag in range(first_tag, first_tag + 20):
+            bench.load(line(17, tag), 0xF)
+        first_tag += 20
+        await bench.drain()
+        await ClockCycles(dut.clk, 100)
+        if set(victims) <= {write["laddr"] for write in bench.writes}:
+            break
     for laddr in victims:
         base = laddr * LINE
         assert bench.dram_line(laddr) == bytes(bench.mem[base:base + LINE]), \
@@ -1055,7 +1068,7 @@ async def test_hit_bandwidth(dut):
     bench = Bench(dut)
     await bench.start()
     bench.credit_delay = (1, 1)
-    lines = [line(s, t) for s in range(64) for t in range(2)]
+    lines = [line(s, t) for s in range(L2_SETS) for t in range(128 // L2_SETS)]
     for laddr in lines:
         bench.load(laddr, 0xF)
     await bench.drain()
@@ -1184,7 +1197,9 @@ async def stream_lines(bench, first, cap):
     return busy, lines
 
 
-@cocotb.test()
+# Streaming a 200-cycle memory needs the product's MSHR count, so a build with
+# fewer MSHRs (RL_LAYOUT) is expected to miss the figures below
+@cocotb.test(expect_fail=SIZES["L2_MSHRS"] < package_sizes("")["L2_MSHRS"])
 async def test_stream(dut):
     """Both banks of one DRAM port stream misses from a 200-cycle pipelined memory."""
     bench = Bench(dut)
@@ -1209,7 +1224,7 @@ WINDOW_TAG = 40
 
 
 def window_range(first_tag=WINDOW_TAG, tags=4):
-    return first_tag << 8, ((first_tag + tags) << 8) - 1
+    return first_tag << (2 + SET_W), ((first_tag + tags) << (2 + SET_W)) - 1
 
 
 def window_line(set_idx, tag_offset, bank=None):
