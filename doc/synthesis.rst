@@ -332,17 +332,20 @@ depend on any count.
      - 64,647: request checker, P1 and fill stages, response line buffer,
        crossbar request queue
    * - ``rl_l2_bank``
-     - 129,758
+     - 147,980
      - 24
-     - +624.7
-     - 58,857: P0 to P5 stages with the data stage and atomic ALU, input FIFO
+     - +745.8
+     - 58,091: P0 to P5 stages with the data stage and atomic ALU, input FIFO
 
 In the tile, counts reach only the MSHR file (8,328 cells) and the scope
-engine (12,321). In the bank they reach the MSHR file with its write-back
-buffer (34,209), the payload store of the input (12,738), the replay queue
-(7,637) and the write-through unit (16,304). Even with every count at its
+engine (12,321). In the bank they reach the MSHR file with its entry table,
+read side, fill storage and write-back buffer (33,892), the replay queue
+(8,099) and the write-through unit (16,300). The input's four payload lines
+(31,087 cells) stay at the product's count. Even with every count at its
 ``RL_FORMAL`` value the tile would stay above 70,000 cells and the bank above
-90,000.
+90,000. The tile's figures are from the tile before the L2 MSHR file was
+split, which does not change the tile, and the bank's are from the synthesis
+step of the bank's layout run, with the settings of ``make pnr``.
 
 Reading the layout reports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -115,7 +115,7 @@ a 24 GiB machine. `make test` runs the tile and bank suites at those sizes too.
 | RTL line and branch coverage from the unit and top-level suites, 6 exclusions with reasons | at least 90% each | 99.9% of lines (3,145 of 3,149), 99.8% of branches (967 of 969) | `make coverage` |
 | `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 145,560, 28, +611 ps | `make synth SYN_DESIGN=rl_l1` |
 | `rl_l1` at the layout sizes, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 85,302, 16, +806 ps | `make synth SYN_DESIGN=rl_l1 SYN_SIZE=RL_LAYOUT` |
-| `rl_l2_bank` at the layout sizes, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 129,758, 24, +625 ps | `make synth SYN_DESIGN=rl_l2_bank SYN_SIZE=RL_LAYOUT` |
+| `rl_l2_bank` at the layout sizes, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 147,980, 24, +746 ps | `make pnr PNR_DESIGN=rl_l2_bank`, synthesis step |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
 | `rl_mem_mux` synthesized alone | 3.125 ns clock | 3,260, 0, +1,032 ps | `make synth SYN_DESIGN=rl_mem_mux` |
 
@@ -135,9 +135,11 @@ Synthesis figures are before placement, with no wire delay.
   one layout can route on a 24 GiB machine (see Synthesis and timing, Where
   the tile's cells go).
 - The layout sizes do not bring either unit near 50,000 cells after
-  synthesis. At `RL_LAYOUT` the tile is 85,302 cells and the bank 129,758,
-  because 64,647 and 58,857 of them sit in beat- and line-wide structures
-  that no count reaches (see Synthesis and timing, Layout sizes).
+  synthesis. At `RL_LAYOUT` the tile is 85,302 cells and the bank 147,980,
+  because 64,647 and 58,091 of them sit in beat- and line-wide structures
+  that no count reaches, and the bank keeps the four payload lines that one
+  atomic a cycle needs (see Synthesis and timing, Layout sizes). Both are
+  past the 60,000 cells that take about 18 GB to route.
 - At the layout sizes 16 MSHRs per bank are fewer than a 200-cycle memory
   needs, so the bank suite's `test_stream` is marked as an expected failure
   in that build only (9.4 lines in flight and the DRAM port's R data 33 %
