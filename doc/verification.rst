@@ -430,6 +430,11 @@ from stalling. The hold is released after a random 150 to 450 cycles (300 to
        younger stores of its warp go to other banks, sometimes followed by a
        second store-release. Every younger store is acknowledged before the
        bank is released, and a CU that acquires the flag sees the stuck stores
+   * - ``test_release_behind_full_source_queue``
+     - The same with four one-beat stores of the warp to bank 0 and no other
+       request of its CU there, so the crossbar queue from its tile to bank 0
+       is full while the store-release waits and the younger stores pass,
+       twelve episodes
    * - ``test_lb_congested_older_load``
      - Load buffering with the older load stuck in the loader's queue to bank
        0, ordered by a store-release or a release or acq_rel fence. The other
@@ -477,6 +482,57 @@ it has answered or its line has been read from DRAM by the cycle of the last
 acknowledgment. ``test_target_fence_latency`` records the worst delay as an
 upper-bound target figure once 500 trials were counted, and the log also shows
 how often each delay occurred.
+
+L1 hits across releases
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_release_hits.py`` checks that a parked release leaves the rest of its
+CU's L1 in place. The ports do not say whether a load hit, so we tell it in two
+ways. The first is by data. Another CU rewrites a line that a CU holds in its
+L1, and we wait for the acknowledgment, so from then on the L2 holds the new
+bytes. A workgroup load of the holding CU that returns other bytes in every
+sector it asked for can only have read its L1, and a load that went to the L2
+returns the rewrite. The second is by latency. A load that goes to the L2
+passes at least the tile's P0 and P1, two crossbar cycles each way (Crossbar,
+Timing rules), the bank's P0 to P4, the tile's fill register and the CU port
+register, so it answers 11 or more cycles after acceptance. A load answered
+within 10 cycles must have hit. A hit that waits for a busy port takes
+longer and counts as a miss, so the latency count is a lower bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_parked_release_keeps_hits``
+     - Twelve rounds. Every CU fills 24 lines into its L1, and the next CU
+       rewrites them. In four rounds a warp of each CU then sends a window
+       store and a store-release or release atomic of any scope to a fifth
+       line while the host holds its write responses, so the release stays
+       parked. In four rounds the release has nothing to wait for, and four
+       rounds have no release. Then every CU loads each of its 24 lines once,
+       with random sector masks and a few loads of the release's line between
+       them. Every load of the 24 lines must hit by data, no release may
+       answer while the host holds the write response of its older store,
+       and no load that read the L2 may answer within 10 cycles. The log
+       shows the hits of each kind of round and the latency of hits and
+       misses
+   * - ``test_release_mix_hit_rate``
+     - Every CU sends 1,500 requests over 16 shared lines from 16 warps: 55%
+       workgroup loads, 20% one-sector stores and 25% one-sector
+       store-releases of any scope. Then the same stream over 16 other lines
+       with relaxed stores in place of the store-releases. The log shows the
+       workgroup loads answered within 10 cycles in both. The scoreboard
+       checks every value, and the test has no bound of its own
+
+In a run of ``make test`` on the design where a parked release clears the
+whole L1 (see the README's known issues), ``test_parked_release_keeps_hits``
+fails: 0 of 768 loads hit in the rounds with a release and 384 of 384 in the
+rounds without, and the shortest latency of a load that read the L2 was 20
+cycles. It is listed in
+``dv/cocotb/known_failures.txt``. In the same run, 0.9% of the workgroup loads
+of the release mix were answered within 10 cycles, against 39.4% with relaxed
+stores only.
 
 System-scope tests
 ~~~~~~~~~~~~~~~~~~
@@ -1007,6 +1063,17 @@ leaves host memory unchanged, so only the L2 holds the written bytes.
    * - ``test_counter_coherent_read``
      - High words return the shadow taken with the last low read, and two
        reads of ``CYCLES`` differ by the cycles between their setup cycles
+   * - ``test_cycles_after_reset``
+     - ``CYCLES`` read twelve times after each of three resets, the first
+       read in cycle 0 or 1 and the others 0 to 200 cycles apart. Each read
+       must return exactly one less than the edges that sampled reset
+       released before its setup cycle
+   * - ``test_release_wait_freeze``
+     - A release fence behind a window store whose write response the host
+       holds for 150 cycles sets ``RELEASE_WAIT_MAX``. With ``FREEZE`` set, a
+       fence and a store-release that wait about 400 cycles leave it
+       unchanged, and it is still unchanged once ``FREEZE`` is cleared. A
+       release that then waits about 280 cycles sets it again
    * - ``test_dr10_window_move``
      - Design-review finding 10, both ways. A window line with a
        write-through is left behind by a move of the window: a load must
@@ -1048,15 +1115,14 @@ Some rules cannot be seen at the ports, or only loosely:
   check that ``RELEASE_WAIT_MAX`` lies between the longest wait of a release
   for its warp's older acknowledgments, less 8 cycles for the path into the
   engine, and the longest time from acceptance to response of any release.
-  Whether ``FREEZE`` holds it is not specified, so it is not checked.
-* Whether the cycle that first samples reset released counts in ``CYCLES``
-  is not specified, so the first read after reset may be one lower.
+  The same bounds judge the waits of ``test_release_wait_freeze``, so a
+  frozen wait is told apart only because it is longer than every wait taken.
 * ``SCRUB_STATUS`` bit 8 and a sweep's length are only logged.
 
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys proofs of five units at small sizes. Each
+``make formal`` runs SymbiYosys proofs of seven units at small sizes. Each
 proof is one task of a ``.sby`` file in ``dv/formal``, and each unit has a
 small harness module that instantiates it, assumes its input protocol and
 states the properties as immediate assertions. Yosys takes only immediate
@@ -1121,6 +1187,29 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - smtbmc yices
      - unbounded (k-induction, depth 8)
      - 10
+   * - ``l1_mshr``
+     - ``rl_l1_mshr`` with ``rl_l1_fill``, ``RL_FORMAL`` sizes (four MSHRs,
+       two merge slots, four sets)
+     - abc pdr
+     - unbounded
+     - 167
+   * - ``l2_mshr``
+     - ``rl_l2_mshr`` with its entry table, read side, fill storage and
+       write-back buffer, ``RL_FORMAL`` sizes (four MSHRs, two write-back
+       entries, four sets)
+     - abc pdr
+     - unbounded
+     - 74
+   * - ``l2_mshr_bursts``
+     - as ``l2_mshr``, with the burst and read ID properties
+     - abc bmc3
+     - bounded, depth 13
+     - 151
+   * - ``l1_mshr_cover``, ``l2_mshr_cover``
+     - as above
+     - smtbmc yices
+     - depth 24 and 24
+     - 5.5 and 26
    * - Cover tasks (``fifo_cover``, ``arb_cover``, ``sys_gen_cover_small``,
        ``xbar_req_bank_cover``, ``l2_wt_cover``)
      - as above
@@ -1130,7 +1219,8 @@ a time-out (600 s a proof) fails the target. The target is not part of
 
 The whole target took 260 s of wall-clock time on a shared machine with eight
 cores and a load average of about 25, and 101 s without ``l2_wt`` at a lower
-load.
+load. The five MSHR tasks, run alone two at a time, took 225 s on the same
+machine at a load average of about 10.
 
 FIFO
 ~~~~
@@ -1230,6 +1320,119 @@ copy, fail the order and error checks, and an AW register that never loads
 from the push fails the invariants. The cover task reaches all eight entries
 in use and the ninth acknowledgment, which reuses an entry.
 
+L1 MSHR file and fill stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness connects ``rl_l1_mshr`` and ``rl_l1_fill`` as the tile does and
+plays the rest of the pipeline. P1 fires at most one allocation, merge or
+invalidating access a cycle and only while it holds no replay. A replay is
+taken only as P1 empties, and the replay that carries an entry's last load
+retires the entry when it leaves P1, after any number of cycles. An
+allocation obeys the tile's rules: a free entry, no merge possible, no full
+usable entry, the way of the line's chain or else an unreserved way, and no
+second blocked entry. Addresses, sectors, warps and flashes are otherwise
+free. The crossbar answers every fetch with one beat per half in any order,
+marks the last, may end a fetch early with an error beat, and holds a beat
+until it is taken.
+
+The harness keeps its own shadow of every entry (line, way, the sectors
+invalidated by a flash or by an invalidating access to the line since
+allocation, and how many loads were placed and answered). The proved
+properties are:
+
+* No fill makes a sector valid that was invalidated after its entry was
+  allocated. A flash or an invalidating access in the same cycle as the fill
+  write counts as clearing the sector, because the tile applies it after the
+  fill.
+* A fill writes only an allocated entry, into the set and way of its line.
+* A replay is taken only for an entry with loads left to answer, only after
+  every beat of its fetch has been written, and names the entry's line and
+  way. An entry retires only once all of its loads have been answered, and
+  no entry takes more loads than it has merge slots.
+* One load, picked by the solver among all allocations and merges, carries
+  a tag no other load has. It is answered at most once, from its own entry,
+  with its warp, line and sectors, and its entry never retires before it has
+  been answered.
+
+Invariants that tie the shadow counts to the entries' counts and replay
+slot are stated on hierarchical references, so they are proved as well. The
+cover task reaches a fill of a stale sector, a fill drained from the holding
+buffer, the answer of a load merged into a full entry, every entry full with
+both merge slots used, the retirement of an entry that unblocks the next one
+on its line, and an early error beat. Each of four faults planted in copies
+and run once by BMC (abc bmc3, depth 20) failed the proof: a fill that
+ignores the stale bits, an allocation that ignores a flash in the same cycle,
+a store invalidation that skips sector 0, and a replay that stops one load
+early.
+
+The concurrent assertions ``a_fill_fresh``, ``a_merge_placed``,
+``a_answer_once`` and ``a_retire_answered`` at the end of ``rl_l1_mshr`` and
+``a_install_fresh`` at the end of ``rl_l1_fill`` state the same properties in
+every Verilator build. ``rl_l1_mshr`` keeps the shadow for them under
+``ifndef SYNTHESIS``: the sectors invalidated since allocation, and the loads
+placed in each entry with a replayed bit each. A replay must match a placed
+load that has not been replayed, and a retiring entry must have none left.
+
+L2 MSHR file
+~~~~~~~~~~~~
+
+The harness drives ``rl_l2_mshr`` through its ports only, so it does not
+depend on how the file is divided into modules. It plays the bank pipeline,
+a DRAM port and the host port. The pipeline allocates only when an entry is
+free (and a write-back entry, for a dirty victim), never for a line that a
+live MSHR holds, merges only into the entry that its lookup reports as
+accepting merges, sends a victim line only to an entry reserved in an
+earlier cycle, and reports a fill done only for a fill it has taken. The
+ports answer only bursts in flight, the bursts of one ID in order and with
+RLAST on the last beat, may interleave IDs, hold a host beat until it is
+taken, and send a B only for a write whose last W beat has gone. Line
+addresses are drawn from eight lines (two sets of four tags), because the
+unit only compares them. Readies, sectors, errors and reset are otherwise
+free.
+
+The harness keeps a shadow of every MSHR (alive from allocation to its fill
+done, line, way, window, generation, the sectors asked for, and whether its
+fill was taken), of the bursts in flight on every read ID, and of every
+write-back entry. The checked properties are:
+
+* An allocation takes an entry that is not alive, and an entry is offered
+  for allocation whenever one is not alive. The lookup hits exactly the line
+  of a live entry.
+* Every fill is the first of its entry and carries the entry's line, way,
+  window, generation and at least the sectors asked for by its allocation
+  and merges.
+* A write-back entry is reserved only when free and offered whenever one is
+  free. Its AW carries its own ID and line once its victim has arrived, W
+  beats follow accepted AWs, and its release comes exactly once, in the
+  cycle after its B. The entry itself is free again from the B on.
+
+These are proved unbounded by ``l2_mshr``. The burst properties are checked
+by ``l2_mshr_bursts``:
+
+* An allocation takes an entry whose read ID has no burst in flight, and
+  every fill comes only after every burst of its entry has returned.
+* Every DRAM or host read carries the ID of its own entry and this bank, for
+  a live entry without a fill, on the right port and for the entry's line,
+  with at most two bursts open on the ID.
+
+The second task checks all of the properties above and is bounded: none of
+them fails in the first 13 cycles after reset. The cover task shows that 13 cycles reach an entry used
+a second time after its fill and done, two bursts open on one ID, a host
+fill, a merge after the first burst has left, every MSHR and write-back
+entry in use, and a write-back entry reserved again in the cycle of its
+release. abc pdr did not close the burst and ID properties within ten
+minutes. It would need invariants that tie the shadow bursts to the
+entries' burst counts, beat pointers and the host beat queue, which the
+harness does not state because it sees only the ports. BMC needs
+about twice as long for each further cycle.
+
+The concurrent assertions ``a_alloc_quiet``, ``a_ar_live``,
+``a_host_ar_live``, ``a_fill_once`` and ``a_free_room`` at the end of
+``rl_l2_mshr`` and ``a_reserve_unheld``, ``a_free_room``, ``a_aw_unique``,
+``a_release_once`` and ``a_release_due`` at the end of ``rl_l2_wb`` state the
+same properties in every Verilator build, with the shadow under ``ifndef
+SYNTHESIS``.
+
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
@@ -1241,6 +1444,19 @@ does not look at W data, strobes, the lookup port or the error event. The
 concurrent assertions at the end of each module are not part of these proofs,
 and the harness properties are not yet concurrent assertions in the RTL.
 
+The L1 MSHR proof shows no progress: a load is never answered twice or lost
+at retirement, but nothing bounds how long its fetch or replay takes. It
+does not look at fill or replay data, and it takes a sector as valid when the
+fill stage installs it, because the tag and valid arrays stay outside the
+harness.
+
+The L2 MSHR burst and read ID properties are bounded at 13 cycles, and the
+proof shows no progress, so an entry that never produces its fill is not
+caught. It does not look at fill data,
+error bits or the error events. A host beat counts as returned once the
+unit's host queue has taken it, so a fill offered while a beat of its entry
+still waits in that queue would not be caught.
+
 Coverage
 --------
 
@@ -1251,8 +1467,8 @@ test and every top-level test, and merges the ``coverage.dat`` file of each
 simulation with ``verilator_coverage``. The merged data, its lcov form and the
 annotated sources are left in ``build/coverage``. ``dv/coverage/report.py``
 then counts the files under ``rtl`` only and prints a table per file, the
-exclusions and the lines and branches that no test reached. It runs outside
-CI and takes 20 to 40 minutes with three jobs (``COVERAGE_JOBS``).
+exclusions, the cover points and the lines and branches that no test
+reached. It is the test step of ``make ci`` (see CI time).
 
 A line counts as covered when any Verilator point on it was hit: a statement
 block, an arm of an ``if``, a ``?:`` or a ``case``. The branches are the
@@ -1261,14 +1477,14 @@ arms of every ``?:`` and every ``case`` arm. Counts are added over every
 instance, parameter set and testbench, so a branch taken in one bank or in one
 unit testbench is covered. Continuous assignments and concurrent assertions
 carry no points, and toggles and expression terms are not measured. Each
-``cover property`` of the RTL or of a testbench is a cover point and must be
-hit. There are none at present, and the report says so.
+``cover property`` of the RTL or of the top-level testbench is a cover point
+and must be hit (see Cover points).
 
 The target fails when lines or branches are under 90%, when a top-level test
 or a unit left no data, when a file with procedural code has no points, when a
 line of the data, the lcov file or the exclusion list cannot be read, when an
-exclusion matches nothing or when a suite fails. The figures are printed in
-every case.
+exclusion matches nothing, when a cover point has no data or a count of 0, or
+when a suite fails. The figures are printed in every case.
 
 .. list-table::
    :header-rows: 1
@@ -1298,7 +1514,7 @@ Exclusions
 
 ``dv/coverage/exclusions.tsv`` lists code that no test can reach, one row each
 with the file, a line range (``N`` or ``N-M``) or one branch (``N:kind``, such
-as ``214:if``) and the reason. Rows name lines, so a row must move with its
+as ``194:if``) and the reason. Rows name lines, so a row must move with its
 code, and the report shows the first excluded line of each row to make a stale
 row easy to spot.
 
@@ -1310,15 +1526,171 @@ row easy to spot.
    * - Default arm of the register write decode (``rl_csr``)
      - A write reaches the decode only when it was not refused, and every
        writable register has its own arm
-   * - The two refusals of ``rl_l1_check``
-     - A tile refuses fences and ordered accesses only when it is built without
-       its scope engine, and every tile is built with it
    * - Default arm of the system-acquire state machine (``rl_scope``)
      - The state register is reset and only loaded with its three states
-   * - The ``if`` arm of the pseudo-LRU pick (``rl_l1_core``)
+   * - The ``if`` arm of the pseudo-LRU pick (``rl_l1_lookup``)
      - Verilator 5.052 places the counter of an ``if`` arm that ends in
        ``return`` after the return, so it reads zero. The arm is taken, because
        the ``?:`` inside it counts on every pass
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are the corner cases of the requirements and the other
+events of this plan that a test must reach at least once. They sit in three
+checker modules of the testbench, each bound into every instance of a design
+module with ``bind``, so the RTL carries none of them. The files are listed in
+``dv/rtl_tb.f``, so only the top-level testbench has them and only the
+top-level tests count for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Bound into
+     - Cover points
+   * - ``rl_cover_tile``
+     - ``rl_l1`` (four tiles)
+     - Acquires meeting fills, full MSHR files, L1 fill errors
+   * - ``rl_cover_bank``
+     - ``rl_l2_pipe`` (four banks)
+     - Full replay queue and write-back buffer, atomic forwarding, L2 fill
+       errors, a CAS meeting a partial victim, the generation wrap
+   * - ``rl_cover_top``
+     - ``rl_top``
+     - A release behind a full crossbar queue, the window change, the
+       generation advance, host write errors
+
+Verilator counts a cover point once for every clock edge at which its
+expression holds, outside reset unless the point is about reset, and adds the
+counts of every instance and generate iteration. ``get_coverage()`` reads 0 in
+Verilator, so ``dv/coverage/report.py`` takes the counts from the merged
+coverage data. It finds every labelled ``cover property`` in the files of
+``rtl/rl.f`` and ``dv/rtl_tb.f`` and fails when one of them has no data or a
+count of 0, or when a cover property has no label. For each point it prints
+the count and the top-level tests whose own data counts it, most hits first.
+
+The points read ports and internal signals through hierarchical paths, given
+below relative to the module they are bound into. Paths through
+``u_core.u_mshr`` reach the L1 MSHR file inside the L1 pipeline and must
+follow any change of the pipeline's instance tree. The internal signals read
+are those of ``rl_scope``, ``rl_l1_mshr`` (``match``, ``count_r``),
+``rl_xbar_req_bank`` and ``rl_l2_pipe`` (``p3_r``), so a change of their
+names breaks the build of the top-level testbench rather than a point.
+
+The hits are those of the named test alone, from coverage builds of the
+top-level testbench (``run_tests.py --coverage`` with the tests named). Other
+tests hit most points too, and the report lists them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Holds in a cycle when
+     - Signals read
+     - Test that hits it
+     - Hits
+   * - ``c_acquire_clear_meets_fill``
+     - An acquire clears the L1 (a device acquire fence answers, the response
+       of a device load-acquire leaves, or the generation advance of a system
+       acquire ends) while an MSHR still fetches a sector that is not yet
+       stale
+     - ``u_scope``: ``fence_rsp_valid_r``, ``fence_flash_r``, ``sys_done``,
+       ``beat_done``, ``beat_sys``. ``u_core.u_mshr``: ``o_active``,
+       ``o_pending``, ``o_stale``
+     - ``test_acquire_during_fill``
+     - 891
+   * - ``c_acquire_load_meets_fill``
+     - A device or system load-acquire (its warp has an acquire outstanding)
+       passes P1 and invalidates a sector that an MSHR of its line still
+       fetches
+     - ``u_scope.acq_valid_r``. ``u_core.u_mshr``: ``i_inval``, ``i_warp``,
+       ``i_sectors``, ``match``, ``o_pending``, ``o_stale``
+     - ``test_acquire_during_fill``
+     - 371
+   * - ``c_release_behind_full_queue``
+     - A store of warp w is accepted at CU port c while a store-release of w
+       is parked in tile c with stores of its epoch unacknowledged, and the
+       crossbar queue from c to some bank is full with a store of w in that
+       epoch at its head
+     - ``i_cu_req_valid``, ``o_cu_req_ready``, ``i_cu_req_warp``,
+       ``i_cu_req_op``. ``g_tile[c].u_l1.u_scope``: ``parked``,
+       ``park_epoch_r``, ``count_zero``. ``u_xbar.g_req_bank[b].u_req_bank``:
+       ``queue_full``, ``queue_head``
+     - ``test_release_behind_full_source_queue``
+     - 197
+   * - ``c_cas_meets_partial_victim``
+     - A CAS that the bank has taken and not yet answered is for a sector
+       that is only partly valid in a dirty victim of its line, which waits in
+       the write-back buffer for its write response
+     - ``i_req_valid``, ``o_req_ready``, ``i_req``, ``o_rsp_valid``,
+       ``o_rsp``, ``o_wb_data_valid``, ``o_wb_data``, ``i_wb_release_valid``,
+       ``i_wb_release_idx``
+     - ``test_atomic_cas_dirty_partial_evict``
+     - 722
+   * - ``c_gen_wrap_stale_line``
+     - After the generation seen by the bank moved from 15 to 0, and before
+       it moves again, a scrub pass clears a window line of an older
+       generation
+     - ``i_gen``, ``p3_r``
+     - ``test_window_disable_under_traffic``
+     - 26
+   * - ``c_gen_advance_waits``
+     - A system acquire's generation advance waits because the next value has
+       not been swept yet
+     - ``u_sys.u_gen.o_advance_wait``
+     - ``test_generation_wrap_late_fill``
+     - 1,181
+   * - ``c_mshr_full_merges_full``
+     - All 32 MSHRs of a tile are in use and one of them has all eight merge
+       slots taken
+     - ``u_core.u_mshr``: ``o_active``, ``count_r``
+     - ``test_reset_mshr_full``
+     - 24
+   * - ``c_reset_mshr_full``
+     - Reset is asserted in that state
+     - ``i_rst_n``, and the signals above
+     - ``test_reset_mshr_full``
+     - 4
+   * - ``c_replay_queue_full``
+     - Fewer replay-queue entries are free than ``RQ_MARGIN`` (5), so the bank
+       takes no crossbar request
+     - ``o_init_done``, ``u_replay.o_free_count``
+     - ``test_release_behind_full_bank_queue``
+     - 17,997
+   * - ``c_wb_buffer_full``
+     - Every write-back entry of the bank is reserved or holds a victim
+     - ``o_init_done``, ``i_wb_free``
+     - ``test_fill_writeback_buffer_full``
+     - 409
+   * - ``c_atomic_forward``
+     - An atomic at P4 takes its old word from the result of the atomic just
+       ahead of it
+     - ``u_data.u_atom``: ``i_valid``, ``i_forward``
+     - ``test_dr05_atomic_forwarding``
+     - 1,594
+   * - ``c_l2_fill_error``
+     - A fill with a read error on one of its sectors enters the bank
+       pipeline
+     - ``i_fill_valid``, ``o_fill_ready``, ``i_fill``
+     - ``test_axi_read_error``
+     - 2
+   * - ``c_l1_fill_error``
+     - A fill with an error sector reaches an L1 MSHR
+     - ``u_core.u_mshr``: ``i_fill``, ``i_fill_err``
+     - ``test_axi_read_error``
+     - 2
+   * - ``c_window_change_under_traffic``
+     - A ``WIN_CTRL`` write is held while a bank reports window traffic in
+       flight
+     - ``u_sys``: ``i_window_hold``, ``i_window_busy``
+     - ``test_window_disable_under_traffic``
+     - 160
+   * - ``c_host_write_error``
+     - A host write response with SLVERR or DECERR is taken
+     - ``i_host_bvalid``, ``o_host_bready``, ``i_host_bresp``
+     - ``test_window_host_errors``
+     - 2
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -1329,4 +1701,192 @@ with two-beat stores whose second beat writes a byte outside the sector mask,
 so the store is found malformed only at its second beat, at 96 different
 offsets in each port's request stream. ``test_fill_store_meets_fetch`` sends
 stores of two CUs to a line 0 to 119 cycles after a device load that misses on
-it, at 40-cycle latency, and reads every line back.
+it, at 40-cycle latency, and reads every line back. ``test_fill_writeback_buffer_full``
+makes all 16 ways of one L2 set dirty with full-line stores and then, at
+200-cycle latency, sends device loads of eight more lines of that set from the
+four ports at once. Eight dirty victims then need the bank's four write-back
+entries. Every line that was written back must hold its stored data in DRAM,
+and every line is read back.
+
+Netlist checks
+--------------
+
+``make netlist`` runs outside CI and checks the synthesized netlists of one
+tile and one bank, as ``make synth SYN_DESIGN=rl_l1`` and ``make synth
+SYN_DESIGN=rl_l2_bank`` leave them (``1_2_yosys.v``, before placement). It
+needs ``FLOW_HOME`` for the ASAP7 cell models and Liberty files, and it fails
+when a netlist, the cell models or the Liberty files are missing. ``NETLIST_L1_BUILD`` and ``NETLIST_BANK_BUILD``
+name the ORFS work folders of the two runs (``SYN_BUILD`` by default), and
+``NETLIST_TEST`` the top-level tests (``test_l1_hit_miss`` and
+``test_random_seed1`` by default).
+
+``dv/netlist/run.py`` prepares the build folder and leaves the design as it
+is. It copies each netlist with ``nl_`` before every module name, so that its
+modules never meet the RTL modules of the same name, and it copies the RTL
+source of ``rl_l1`` (``rl_l2_bank``) with the module renamed to ``rl_l1_rtl``
+(``rl_l2_bank_rtl``). A module with the original name and header then
+instantiates the netlist where ``CU`` (``BANK``) is 0, the value the netlist
+was synthesized with, and the renamed RTL everywhere else. It stops the build
+if any other parameter differs from the value the netlist was built with. The
+macros get simulation models with the pins of their Liberty views
+(``dv/netlist/rl_macro_models.v``). Their read data are unknown in every cycle
+that follows no read, which is all the RAM wrappers promise.
+
+Two checks follow.
+
+* Reset from unknown state. Icarus runs each netlist alone with the ASAP7
+  cell models (``*RVT*.v`` and ``empty.v``) and every register and macro row
+  unknown. All inputs are held at zero through 8 cycles of reset, then the
+  ready inputs go high, and the tile's ``i_init_done`` 66 cycles later. The
+  harness samples the control outputs (every valid and ready, and the room,
+  done, busy, held and request flags, listed in the script) half a cycle
+  after each edge, from the second edge in reset to 200 cycles after it. One
+  unknown bit fails the check. The harness also counts the control outputs
+  that are unknown before the first edge, and it fails when there are none,
+  because the run would then not have started from unknown state. With reset
+  never asserted, every control output of the tile stayed unknown and the
+  check failed, which we tried once.
+* Top-level tests. Verilator builds the top-level testbench with tile 0
+  and bank 0 replaced by their netlists and the same options as ``make test``,
+  and runs the tests with the usual scoreboard and checks. Only the
+  testbench wrapper's signals are made public, because the runner's
+  ``--public-flat-rw`` would keep every net of the netlists. Verilator did
+  not finish elaborating the top with the 360,000 cell instances of the two
+  netlists in 30 minutes, so Yosys first replaces every cell by its logic,
+  taken from the function of the cell in the ASAP7 Liberty files (typical
+  corner), inside the netlist's own modules. The flip-flops come from
+  ``dv/netlist/rl_asap7_flops.v``, because the library's Verilog flip-flops
+  load through nets that only their specify blocks drive, and Verilator
+  ignores specify blocks. Both netlists use one flip-flop cell
+  (``DFFHQx4``), and the mapping fails on a netlist with a sequential cell
+  that the file lacks. The C++ of this build is compiled without
+  optimization, which took about a fifth of the time of ``-Os``.
+
+The target prints one line per check and a closing line ``N passed, N
+failed``.
+
+.. list-table:: Netlist checks of the current RTL
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - Reset from unknown state, ``rl_l1`` (145,080 cells, 28 macros)
+     - Pass. 5 of the 7 control outputs were unknown before the first edge,
+       and none from the second edge in reset to 200 cycles after it
+   * - Reset from unknown state, ``rl_l2_bank`` (219,492 cells, 39 macros)
+     - Pass. All 21 control outputs were unknown before the first edge, and
+       none afterwards
+   * - ``test_l1_hit_miss`` and ``test_random_seed1`` with both netlists
+     - Pass, 5 s and 120 s
+   * - ``test_bypass_loads``, ``test_scoped_requests``,
+       ``test_atomic_operations``, ``test_partial_store_full_read``,
+       ``test_first_cycle_after_reset``, ``test_reset_mshr_full`` and
+       ``test_axi_read_error`` with both netlists
+     - Pass
+
+The first three rows are one run of ``make netlist`` with ``JOBS=2``, which
+took 26 minutes on a loaded machine, most of it in Verilator and the C++
+compile. The other tests ran by hand on an earlier build made by the same
+steps of ``dv/netlist/run.py``.
+
+CI time
+-------
+
+``make ci`` runs six steps. Lint, elab, the model self-tests and the formal
+proofs share no build, so they run side by side (``make -j4``). The planted
+faults and coverage follow, one after the other, because each of them spreads
+its own simulations over the machine. ``JOBS`` sets how many proofs, planted
+faults or simulations a step runs at once. It is ``nproc`` unless given on
+the command line, and ``FORMAL_JOBS`` and ``COVERAGE_JOBS`` follow it. The
+Verilator builds of the two large unit testbenches use up to four threads,
+never more than the machine has.
+
+Every step runs even when an earlier one failed, and each is stopped after
+``CI_STEP_LIMIT`` seconds (5,400 by default). The target ends with a table of
+the wall-clock time and result of each step, after a line that names the steps
+run side by side and ``JOBS``, and fails when any step failed, was stopped or
+did not run. This is the table of the run measured below:
+
+.. code-block:: text
+
+     lint             262  pass
+     elab             343  pass
+     test-model       116  pass
+     formal           680  pass
+     mutants         2285  pass
+     coverage         540  FAIL (exit 2)
+     total           3505  FAIL
+
+The steps and their own bounds are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Target
+     - Runs at once
+     - Own bound
+   * - Lint
+     - ``make lint``
+     - Verilator and slang on the simulation and synthesis builds, one after
+       the other
+     - none
+   * - Elab
+     - ``make elab``
+     - One Yosys run
+     - none
+   * - Model self-tests
+     - ``make test-model``
+     - One pytest run
+     - none
+   * - Formal
+     - ``make formal``
+     - ``FORMAL_JOBS`` proofs
+     - 600 s a proof
+   * - Planted faults
+     - ``make mutants``
+     - ``JOBS`` rows, each in its own copy with its own unit build
+     - 1,200 s a row
+   * - Coverage
+     - ``make coverage``
+     - ``COVERAGE_JOBS`` unit suites (one compile job each), then the
+       top-level build with ``COVERAGE_JOBS`` compile jobs, then
+       ``COVERAGE_JOBS`` top-level tests
+     - 900 s a top-level test
+
+One run of ``make ci JOBS=2`` gave the figures below. It ran on the shared
+machine of eight cores and 24 GiB while other sessions and a synthesis run
+kept the load average between 9 and 23, so every process had well under a
+core. CPU is user and system time of all processes of the step. The first four
+steps ran side by side, so only their sum is known. The coverage step did not
+finish. Its unit suites passed, and then the compile of the top-level coverage
+build was ended by a termination signal from outside the run about 50 s after
+it began, so no top-level test ran and the step failed, as the summary showed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall-clock (s)
+     - CPU (s)
+   * - Lint, elab, model self-tests and formal, side by side (262, 343, 116
+       and 680 s each)
+     - 680
+     - 626
+   * - Planted faults (35 rows run and killed, four not run as waived or
+       equivalent)
+     - 2,285
+     - 2,631
+   * - Coverage, unit suites (and the 50 s of the interrupted build)
+     - 485
+     - 739
+   * - Coverage, top-level build and tests
+     - not measured
+     - not measured
+
+Under the same conditions the top-level coverage build alone took about 15
+minutes with two compile jobs, in runs of a few top-level tests with
+``run_tests.py --coverage --jobs 2``. In the formal step the longest proofs
+were ``sys_gen_cover_small`` (479 s) and ``sys_gen_progress_small`` (441 s),
+within 130 s of the 600 s limit of a proof, so that limit may need to grow
+with the load of the machine or with more proofs.

@@ -33,9 +33,10 @@ an AXI4 host port. An APB register block reports errors and counts traffic.
   holding buffer.
 - Scope engine in each tile: per-warp two-epoch store-acknowledgment
   counters, load ordering by crossbar grant, parked store-releases that let
-  younger accesses pass, fences that block their warp, and workgroup, device
-  and system acquires that clear the L1 and make pending fills stale (a system
-  acquire advances the window generation in every bank first).
+  younger accesses pass and clear only the L1 sectors they write, fences that
+  block their warp, and workgroup, device and system acquires that clear the
+  L1 and make pending fills stale (a system acquire advances the window
+  generation in every bank first).
 - Crossbar: per source and bank virtual output queues with age-aware
   round-robin and whole-request grants, grant reports to the tiles, and
   per-port response queues with credit-based room.
@@ -88,8 +89,10 @@ multiply driven net), the reference-model self-tests, the SymbiYosys proofs
 of `dv/formal` (`make formal`), the planted faults of `dv/mutants`, and
 `make coverage`, which runs every unit testbench and the top-level cocotb suite
 on Verilator coverage builds and fails below 90% of the RTL's lines or
-branches or on any failing test (`make test` runs the same suites without
-coverage). Verilator 5.052,
+branches, on a cover point that no test hit or on any failing test (`make
+test` runs the same suites without coverage). Every step runs even when an
+earlier one failed, and `make ci` ends with the wall-clock time and result of
+each step. Verilator 5.052,
 slang, Yosys with `read_slang`, SymbiYosys with Yices and ABC, `verilator_coverage` and Python 3.11
 are expected on the machine. `make model` runs the Rumur models (Debian package `rumur`),
 `make synth` the OpenROAD flow (`FLOW_HOME`) up to synthesis, and `make pnr` the
@@ -99,6 +102,9 @@ same flow through routing for one L2 bank and one L1 tile, all three outside CI.
 12-entry replay queue and shallower queues, with every structure and width of
 the product), because the full units are far past what one layout can route on
 a 24 GiB machine. `make test` runs the tile and bank suites at those sizes too.
+`make netlist`, also outside CI, brings the synthesized tile and bank out of
+reset from unknown state in Icarus and runs top-level tests with both netlists
+in Verilator.
 
 ## Measured results
 
@@ -146,10 +152,6 @@ Synthesis figures are before placement, with no wire delay.
   busy, against at least 85 %).
 - The crossbar alone is about 520,000 cells before placement, almost all in
   its 32 flop queues of full 64 B beats.
-- A store-release or release atomic that parks in its tile clears the whole
-  L1 when it parks, because its acceptance is a refresh point of the sectors
-  it touches; clearing only those sectors would need one more pass through
-  the L1 pipeline.
 - A bank presents one write-through acknowledgment pass at a time, so window
   stores of one bank complete at about one every five cycles with a ready
   host.
@@ -164,3 +166,8 @@ Synthesis figures are before placement, with no wire delay.
 - The formal proofs of FIFO order, crossbar order and write-through order use
   a scoreboard in their harnesses, so those three properties are not
   concurrent assertions in the RTL.
+- The L2 MSHR file's burst and read ID properties (no fill before its
+  bursts return, read IDs of live entries only, at most two bursts per ID)
+  are proved only to 13 cycles after reset (`make formal`,
+  `l2_mshr_bursts`). Neither MSHR proof shows progress, so a fill or replay
+  that never comes is not caught by them.
