@@ -37,10 +37,18 @@ def bank_of(laddr):
     return fold ^ ((laddr >> 32) & 1)
 
 
-def warp_key(warp, tag):
-    """Key of a test's warp in a build with fewer warps: the warp folds into the
-    warps there are and the tag moves on, so keys stay distinct."""
-    return warp % N_WARP, tag + 16 * (warp // N_WARP)
+def warp_key(warp, tag, avoid=()):
+    """Key of a test's warp in a build with fewer warps. A warp past the last one
+    folds into the warps there are, other than those in `avoid`, and its tag
+    moves on, so keys stay distinct."""
+    if warp < N_WARP:
+        return warp, tag
+    free = [other for other in range(N_WARP) if other not in avoid]
+    return free[warp % len(free)], tag + 16 * (warp // len(free))
+
+
+def fold_warp(warp, avoid=()):
+    return warp_key(warp, 0, avoid)[0]
 
 
 def line_addr(laddr):
@@ -802,16 +810,18 @@ async def test_parked_release_clears_sectors(dut):
     flashes = len(env.flash_cycles)
 
     env.hold_bank(bank_of(stuck))
-    env.store(stuck, 0b0001, key=(10, 1))
-    env.store(stuck, 0b0001, key=(11, 1))
-    releases = [same_data_release(env, first, 0b0011, 10),
-                same_data_release(env, second, 0b1001, 11)]
-    env.load(first, 0b0011, key=(20, 1))
-    env.load(second, 0b1001, key=(21, 1))
-    hits = [env.load(first, 0b1100, key=(22, 1)), env.load(second, 0b0110, key=(23, 1))]
+    parked = (fold_warp(10), fold_warp(11))
+    env.store(stuck, 0b0001, key=warp_key(10, 1))
+    env.store(stuck, 0b0001, key=warp_key(11, 1))
+    releases = [same_data_release(env, first, 0b0011, parked[0]),
+                same_data_release(env, second, 0b1001, parked[1])]
+    env.load(first, 0b0011, key=warp_key(20, 1, parked))
+    env.load(second, 0b1001, key=warp_key(21, 1, parked))
+    hits = [env.load(first, 0b1100, key=warp_key(22, 1, parked)),
+            env.load(second, 0b0110, key=warp_key(23, 1, parked))]
     for round_ in range(4):
         for index, laddr in enumerate((kept, spare)):
-            hits.append(env.load(laddr, 0b1111, key=(30 + 2 * round_ + index, 1)))
+            hits.append(env.load(laddr, 0b1111, key=warp_key(30 + 2 * round_ + index, 1, parked)))
     await env.run(cycles=150, until_idle=False)
     assert all(release.sent is None for release in releases), "a release did not wait"
     assert all(hit.done is not None for hit in hits), "a load of an untouched sector waited"
@@ -845,12 +855,15 @@ async def test_parked_release_stales_fetch(dut):
     env.load(other, 0b0011, key=(2, 1))
     await env.run(until=lambda: len(env.fills) == 3, limit=500)
 
-    env.store(stuck, 0b0001, key=(10, 1))
-    release = same_data_release(env, line, 0b0001, 10)
-    env.load(line, 0b0001, key=(20, 1))
-    env.load(line, 0b0010, key=(21, 1))
-    env.load(other, 0b0011, key=(22, 1))
-    behind = env.load(resident, 0b1111, key=(23, 1))
+    busy = (1, 2, 3)
+    release_warp = fold_warp(10, busy)
+    others = busy + (release_warp,)
+    env.store(stuck, 0b0001, key=warp_key(10, 1, busy))
+    release = same_data_release(env, line, 0b0001, release_warp)
+    env.load(line, 0b0001, key=warp_key(20, 1, others))
+    env.load(line, 0b0010, key=warp_key(21, 1, others))
+    env.load(other, 0b0011, key=warp_key(22, 1, others))
+    behind = env.load(resident, 0b1111, key=warp_key(23, 1, others))
     await env.run(cycles=150, until_idle=False)
     assert release.sent is None, "the release did not wait for the older store"
     assert behind.done is not None, "the loads behind the merges did not flow"
@@ -863,7 +876,7 @@ async def test_parked_release_stales_fetch(dut):
     # The first fill installs the sector the release does not write
     env.free_bank(bank_of(stuck))
     await env.run(limit=3000)
-    env.load(line, 0b0010, key=(30, 1))
+    env.load(line, 0b0010, key=warp_key(30, 1, others))
     await env.run()
     assert len(fills_for(env, line)) == 2, "the sector the release does not write was not installed"
 
