@@ -304,7 +304,8 @@ The two layout-size suites are the product's tile and bank suites built with
 set they were built with from ``rl_pkg`` through ``dv/unit/sizes.py``, so no
 count is repeated in Python. Where a test names more warps than the build has,
 a warp folds into the warps there are and its tag moves on, so keys stay
-distinct, and the tile's random test queues its 3,000 requests in batches
+distinct. A test that parks releases folds its other warps around the parked
+ones, so they stay apart as in the product. The tile's random test queues its 3,000 requests in batches
 that leave every queued request a warp and tag of its own. The bank's set
 numbers fold into its sets in the same way. The merge and MSHR-file tests take
 their sizes from the counts, and the bank's dirty-eviction test loads more
@@ -362,6 +363,18 @@ the two violation counts agree and that the worst slack over the corners is
 the flow's own, and prints a table. It fails on a missing report, a missing
 figure or an unparsed line, and also when a net has no wires, the router left
 a violation, or a corner has negative setup or hold slack.
+
+Layout runs
+~~~~~~~~~~~
+
+The bank's layout was started with ``make pnr PNR_DESIGN=rl_l2_bank`` on six
+cores. Its floorplan has a core of 91,348 µm² for 40 % utilization, and before
+placement, with the reset timed, the worst setup slack at the slow corner is
++745.8 ps, on a path from ``i_gen`` into the MSHR entry table. The run had
+not reached routing when these figures were taken, so there are no layout
+figures yet, and the tile's layout has not been started. Both units are past
+the 60,000 cells that route in about 18 GB, so the detailed routing of either
+may not fit a 24 GiB machine.
 
 Netlist simulation
 ------------------

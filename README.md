@@ -146,6 +146,12 @@ Synthesis figures are before placement, with no wire delay.
   that no count reaches, and the bank keeps the four payload lines that one
   atomic a cycle needs (see Synthesis and timing, Layout sizes). Both are
   past the 60,000 cells that take about 18 GB to route.
+- `make pnr` has not finished on either unit. The bank's run was started
+  after the whole-top synthesis and had not reached routing when these notes
+  were written (floorplan core 91,348 µm² at 40 % utilization, worst setup
+  slack +746 ps before placement with the reset timed), and the tile's run
+  has not been started. Whether the reset meets the clock once buffered is
+  therefore not known yet.
 - At the layout sizes 16 MSHRs per bank are fewer than a 200-cycle memory
   needs, so the bank suite's `test_stream` is marked as an expected failure
   in that build only (9.4 lines in flight and the DRAM port's R data 33 %
