@@ -13,15 +13,19 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
+from sizes import package_sizes
 
 OP_LOAD, OP_STORE, OP_ATOMIC, OP_FENCE = 0, 1, 2, 3
 SCOPE_WG, SCOPE_DEVICE, SCOPE_SYSTEM = 0, 1, 2
 SEM_RELAXED, SEM_ACQUIRE, SEM_RELEASE, SEM_ACQ_REL = 0, 1, 2, 3
 AOP_ADD, AOP_XCHG = 0, 8
 ERR_MALFORMED = 1
-N_WARP = 48
+SIZES = package_sizes()
+N_WARP = SIZES["N_WARP"]
+L1_MSHRS = SIZES["L1_MSHRS"]
+L1_MERGE = SIZES["L1_MERGE"]
 N_BANK = 4
-XREQ_DEPTH = 4
+XREQ_DEPTH = SIZES["XREQ_DEPTH"]
 RELEASE_SEMS = (SEM_RELEASE, SEM_ACQ_REL)
 ACQUIRE_SEMS = (SEM_ACQUIRE, SEM_ACQ_REL)
 
@@ -31,6 +35,20 @@ def bank_of(laddr):
     for pair in range(33 // 2):
         fold ^= (laddr >> (2 * pair)) & 3
     return fold ^ ((laddr >> 32) & 1)
+
+
+def warp_key(warp, tag, avoid=()):
+    """Key of a test's warp in a build with fewer warps. A warp past the last one
+    folds into the warps there are, other than those in `avoid`, and its tag
+    moves on, so keys stay distinct."""
+    if warp < N_WARP:
+        return warp, tag
+    free = [other for other in range(N_WARP) if other not in avoid]
+    return free[warp % len(free)], tag + 16 * (warp // len(free))
+
+
+def fold_warp(warp, avoid=()):
+    return warp_key(warp, 0, avoid)[0]
 
 
 def line_addr(laddr):
@@ -648,22 +666,22 @@ async def test_store_invalidates(dut):
 async def test_merge_eight(dut):
     env = await start(dut, latency=(200, 200))
     line = 0x777
-    for warp in range(10):
-        env.load(line, 0b0001, key=(warp, warp))
+    for warp in range(L1_MERGE + 2):
+        env.load(line, 0b0001, key=warp_key(warp, warp))
     await env.run()
     fills = fills_for(env, line)
     assert len(fills) == 1, f"expected one fetch, got {fills}"
-    assert env.stall_cycles > 0, "a tenth merge should stall on a full merge list"
+    assert env.stall_cycles > 0, "merges past the merge list should stall"
 
 
 @cocotb.test()
 async def test_stale_and_holding(dut):
     env = await start(dut, latency=(60, 60))
     line = 0x2A5
-    for warp in range(8):
-        env.load(line, 0b0011, key=(warp, 1))
-    env.store(line, 0b0001, key=(20, 2))
-    env.load(line, 0b0011, key=(21, 3))
+    for warp in range(min(8, L1_MERGE)):
+        env.load(line, 0b0011, key=warp_key(warp, 1))
+    env.store(line, 0b0001, key=warp_key(20, 2))
+    env.load(line, 0b0011, key=warp_key(21, 3))
     # The younger fill returns right behind the older one, while it replays
     await env.run(until=lambda: env.fills, limit=500)
     env.latency = (1, 1)
@@ -698,9 +716,9 @@ async def test_two_blocked_fills(dut):
     lines = (0x2C4, 0x3D5)
     for index, other in enumerate(lines):
         env.delay_fill(other, 300)
-        env.load(other, 0b0011, key=(10 + index, 1))
-        env.store(other, 0b0001, key=(12 + index, 1))
-        env.load(other, 0b0011, key=(14 + index, 1))
+        env.load(other, 0b0011, key=warp_key(10 + index, 1))
+        env.store(other, 0b0001, key=warp_key(12 + index, 1))
+        env.load(other, 0b0011, key=warp_key(14 + index, 1))
     await env.run(limit=2000)
     assert all(len(fills_for(env, other)) == 2 for other in lines), env.fills
 
@@ -713,13 +731,13 @@ async def test_fill_port_with_held_bank(dut):
     # response port, because in the system the held bank may be waiting for it.
     line, other = 0x4E1, 0x4E2
     env.hold_bank(bank_of(other))
-    env.load(line, 0b0011, key=(20, 1))
-    env.store(line, 0b0001, key=(21, 1))
-    env.load(line, 0b0011, key=(22, 1))
-    env.store(line, 0b0001, key=(23, 1))
-    env.load(line, 0b0011, key=(24, 1))
+    env.load(line, 0b0011, key=warp_key(20, 1))
+    env.store(line, 0b0001, key=warp_key(21, 1))
+    env.load(line, 0b0011, key=warp_key(22, 1))
+    env.store(line, 0b0001, key=warp_key(23, 1))
+    env.load(line, 0b0011, key=warp_key(24, 1))
     for warp in range(25, 35):
-        env.store(other, 0b0001, key=(warp, 1))
+        env.store(other, 0b0001, key=warp_key(warp, 1))
     await env.run(cycles=300, until_idle=False)
     env.free_bank(bank_of(other))
     await env.run(limit=2000)
@@ -792,16 +810,18 @@ async def test_parked_release_clears_sectors(dut):
     flashes = len(env.flash_cycles)
 
     env.hold_bank(bank_of(stuck))
-    env.store(stuck, 0b0001, key=(10, 1))
-    env.store(stuck, 0b0001, key=(11, 1))
-    releases = [same_data_release(env, first, 0b0011, 10),
-                same_data_release(env, second, 0b1001, 11)]
-    env.load(first, 0b0011, key=(20, 1))
-    env.load(second, 0b1001, key=(21, 1))
-    hits = [env.load(first, 0b1100, key=(22, 1)), env.load(second, 0b0110, key=(23, 1))]
+    parked = (fold_warp(10), fold_warp(11))
+    env.store(stuck, 0b0001, key=warp_key(10, 1))
+    env.store(stuck, 0b0001, key=warp_key(11, 1))
+    releases = [same_data_release(env, first, 0b0011, parked[0]),
+                same_data_release(env, second, 0b1001, parked[1])]
+    env.load(first, 0b0011, key=warp_key(20, 1, parked))
+    env.load(second, 0b1001, key=warp_key(21, 1, parked))
+    hits = [env.load(first, 0b1100, key=warp_key(22, 1, parked)),
+            env.load(second, 0b0110, key=warp_key(23, 1, parked))]
     for round_ in range(4):
         for index, laddr in enumerate((kept, spare)):
-            hits.append(env.load(laddr, 0b1111, key=(30 + 2 * round_ + index, 1)))
+            hits.append(env.load(laddr, 0b1111, key=warp_key(30 + 2 * round_ + index, 1, parked)))
     await env.run(cycles=150, until_idle=False)
     assert all(release.sent is None for release in releases), "a release did not wait"
     assert all(hit.done is not None for hit in hits), "a load of an untouched sector waited"
@@ -835,12 +855,15 @@ async def test_parked_release_stales_fetch(dut):
     env.load(other, 0b0011, key=(2, 1))
     await env.run(until=lambda: len(env.fills) == 3, limit=500)
 
-    env.store(stuck, 0b0001, key=(10, 1))
-    release = same_data_release(env, line, 0b0001, 10)
-    env.load(line, 0b0001, key=(20, 1))
-    env.load(line, 0b0010, key=(21, 1))
-    env.load(other, 0b0011, key=(22, 1))
-    behind = env.load(resident, 0b1111, key=(23, 1))
+    busy = (1, 2, 3)
+    release_warp = fold_warp(10, busy)
+    others = busy + (release_warp,)
+    env.store(stuck, 0b0001, key=warp_key(10, 1, busy))
+    release = same_data_release(env, line, 0b0001, release_warp)
+    env.load(line, 0b0001, key=warp_key(20, 1, others))
+    env.load(line, 0b0010, key=warp_key(21, 1, others))
+    env.load(other, 0b0011, key=warp_key(22, 1, others))
+    behind = env.load(resident, 0b1111, key=warp_key(23, 1, others))
     await env.run(cycles=150, until_idle=False)
     assert release.sent is None, "the release did not wait for the older store"
     assert behind.done is not None, "the loads behind the merges did not flow"
@@ -853,7 +876,7 @@ async def test_parked_release_stales_fetch(dut):
     # The first fill installs the sector the release does not write
     env.free_bank(bank_of(stuck))
     await env.run(limit=3000)
-    env.load(line, 0b0010, key=(30, 1))
+    env.load(line, 0b0010, key=warp_key(30, 1, others))
     await env.run()
     assert len(fills_for(env, line)) == 2, "the sector the release does not write was not installed"
 
@@ -935,10 +958,11 @@ async def test_acquire_clears_l1(dut):
 @cocotb.test()
 async def test_full_mshr_file(dut):
     env = await start(dut, latency=(150, 150))
-    for index in range(40):
+    count = L1_MSHRS + 8
+    for index in range(count):
         env.load(0x1000 + index, 0b0001)
     await env.run()
-    assert len(env.fills) == 40
+    assert len(env.fills) == count
     assert env.stall_cycles > 0
 
 
@@ -1018,8 +1042,12 @@ async def test_random(dut):
     env = await start(dut, seed=seed, latency=(3, 80), take_prob=0.7, gap_prob=0.05,
                       sys_delay=6)
     lines = random_lines(env.rng)
-    random_traffic(env, count, lines, poison_rate=0.05)
-    await env.run()
+    # Every queued request holds a warp and tag of its own, so a build with
+    # few warps takes the traffic in batches
+    batch = N_WARP * 128
+    for first in range(0, count, batch):
+        random_traffic(env, min(batch, count - first), lines, poison_rate=0.05 if first == 0 else 0.0)
+        await env.run()
     dut._log.info("random: %d responses, %d fills, %d holding cycles, %d stall cycles, "
                   "%d L1 clears, longest release wait %d",
                   env.responses, len(env.fills), env.hold_cycles, env.stall_cycles,
