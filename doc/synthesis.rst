@@ -397,8 +397,56 @@ Whole top
 ~~~~~~~~~
 
 ``make synth`` (``SYN_DESIGN=rl_top``) synthesizes all four tiles, the
-crossbar, the four banks, both port multiplexers and the register block in one
-Yosys run with ``SYNTH_HIERARCHICAL``. On a shared 8-core machine Yosys took
+crossbar, the four banks, both port multiplexers, the system unit and the
+register block in one Yosys run with ``SYNTH_HIERARCHICAL``. The latest run
+took the design with the system-scope unit and the fixes of the MSHR file
+described below, but before the clear pass of parked releases in the tile, the
+split of the L2 MSHR file and the shared AXI multiplexer of the DRAM and host
+ports. It took 2 h 47 min on a loaded 8-core machine, at most 6.2 GB, and
+has no failing endpoint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (instance)
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+   * - Tiles ``g_tile[0..3].u_l1``
+     - 144,676 to 147,949 each
+     - 28 each
+     - +634.6 to +713.4 (scope engine)
+   * - Crossbar ``u_xbar``
+     - 524,953
+     - 0
+     - +1,432.6
+   * - Banks ``g_bank[0..3].u_bank``
+     - 217,363 to 218,298 each
+     - 39 each
+     - +793.1 to +890.4 (MSHR file)
+   * - Port multiplexers ``g_dram[0..1].u_mux``
+     - 3,259 and 3,192
+     - 0
+     - +1,880.6 and +1,907.1
+   * - System unit ``u_sys``
+     - 5,794
+     - 0
+     - +1,819.6
+   * - Register block ``u_csr``
+     - 8,678
+     - 0
+     - +1,611.6
+   * - ``rl_top``
+     - 2,004,946
+     - 268
+     - +634.6
+
+The output ports have +1,777.8 ps. After this run the tile and the bank were
+synthesized alone with the later changes (``make synth SYN_DESIGN=rl_l1``:
+144,612 cells, +644.0 ps; ``make synth SYN_DESIGN=rl_l2_bank``: 219,015
+cells, +609.3 ps), both with no failing endpoint.
+
+The run before it took the design without the system-scope unit. On a shared 8-core machine Yosys took
 1 h 14 min and at most 3.7 GB, and OpenSTA in ``syn/report.py`` took about
 5 min and at most 5.7 GB. The full-size design therefore needs no cheaper
 route, such as synthesizing the units one by one. Every unit is an instance of the whole top here, so its ports see the

@@ -115,11 +115,10 @@ in Verilator.
 | Fence latency, last older store acknowledgment to release-fence response, ports 86% busy | at most 4 cycles | 3 cycles | `make test` (`test_target_fence_latency`) |
 | Hot-address FP32 atomic adds from four ports to one address | at least 0.9 atomics/cycle | 1.000 | `make test` (`test_target_hot_atomics`) |
 | Atomic ALU alone, worst setup slack at the slow corner (loop) | 3.125 ns clock | +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
-| Whole top synthesized before the system-scope unit: cells, macros, worst setup slack | 3.125 ns clock | 1,858,706, 268, -29,731 ps (2,176 failing endpoints, all in the L2 MSHR files) | `make synth` |
-| Same run, worst setup slack at endpoints outside the L2 MSHR files | 3.125 ns clock | +628 ps (tile scope engine) | `make synth` |
-| `rl_l2_bank` with the host window and the MSHR fixes, synthesized alone | 3.125 ns clock | 217,479, 39, +551 ps (no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
+| Whole top with the system-scope unit and the MSHR fixes, before the L1 clear pass, the L2 MSHR split and the shared AXI multiplexer: cells, macros, worst setup slack | 3.125 ns clock | 2,004,946, 268, +635 ps (tile scope engine, no failing endpoint) | `make synth` |
+| `rl_l2_bank` with the L2 MSHR split, synthesized alone | 3.125 ns clock | 219,015, 39, +609 ps (no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
 | RTL line and branch coverage from the unit and top-level suites, 6 exclusions with reasons | at least 90% each | 99.9% of lines (3,145 of 3,149), 99.8% of branches (967 of 969) | `make coverage` |
-| `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 145,560, 28, +611 ps | `make synth SYN_DESIGN=rl_l1` |
+| `rl_l1` with the clear pass of parked releases, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 144,612, 28, +644 ps (no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
 | `rl_l1` at the layout sizes, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 85,302, 16, +806 ps | `make synth SYN_DESIGN=rl_l1 SYN_SIZE=RL_LAYOUT` |
 | `rl_l2_bank` at the layout sizes, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 147,980, 24, +746 ps | `make pnr PNR_DESIGN=rl_l2_bank`, synthesis step |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
@@ -129,15 +128,13 @@ Synthesis figures are before placement, with no wire delay.
 
 ## Known issues
 
-- The whole top was last synthesized before the system-scope unit and before
-  the MSHR fill storage was split per sector column. In that run every
-  failing path ran from a DRAM port multiplexer's read-data register into an
-  L2 MSHR file through one net that is not buffered before placement (fill
-  RAM write masks behind a fanout of 257, worst -29.7 ns, and entry state
-  flops behind a fanout of 261, worst -1.5 ns). Both are fixed in the RTL and
-  the bank alone now has no failing endpoint, but the whole top has not been
-  synthesized again (the run takes about 75 minutes).
-- A tile is still about 146,000 cells before placement, about 2.4 times what
+- The whole top was last synthesized before the L1 clear pass of parked
+  releases, the L2 MSHR split and the shared AXI multiplexer of the DRAM and
+  host ports. That run had no failing endpoint. The tile and the bank were
+  synthesized alone after those changes, also with no failing endpoint, but
+  the whole top was not synthesized again (the run took 2 h 47 min on a
+  loaded machine and at most 6.2 GB).
+- A tile is still about 145,000 cells before placement, about 2.4 times what
   one layout can route on a 24 GiB machine (see Synthesis and timing, Where
   the tile's cells go).
 - The layout sizes do not bring either unit near 50,000 cells after
@@ -146,12 +143,13 @@ Synthesis figures are before placement, with no wire delay.
   that no count reaches, and the bank keeps the four payload lines that one
   atomic a cycle needs (see Synthesis and timing, Layout sizes). Both are
   past the 60,000 cells that take about 18 GB to route.
-- `make pnr` has not finished on either unit. The bank's run was started
-  after the whole-top synthesis and had not reached routing when these notes
-  were written (floorplan core 91,348 µm² at 40 % utilization, worst setup
-  slack +746 ps before placement with the reset timed), and the tile's run
-  has not been started. Whether the reset meets the clock once buffered is
-  therefore not known yet.
+- `make pnr` has not finished on either unit, and `syn/pnr_report.py` has
+  not yet read the reports of a routed layout. The bank's run reached global
+  placement (floorplan core 91,348 µm² at 40 % utilization, worst setup slack
+  +746 ps before placement with the reset timed) and was stopped there,
+  because at 147,980 cells its routing needs more memory and time than were
+  left. The tile's run has not been started. Whether the reset meets the
+  clock once buffered is therefore not known yet.
 - At the layout sizes 16 MSHRs per bank are fewer than a 200-cycle memory
   needs, so the bank suite's `test_stream` is marked as an expected failure
   in that build only (9.4 lines in flight and the DRAM port's R data 33 %
@@ -174,3 +172,17 @@ Synthesis figures are before placement, with no wire delay.
   are proved only to 13 cycles after reset (`make formal`,
   `l2_mshr_bursts`). Neither MSHR proof shows progress, so a fill or replay
   that never comes is not caught by them.
+- The scope engine's completion bound (a release completes within 11 cycles
+  of its conditions holding, however many younger stores arrive) is proved
+  only to depth 32 (`make formal`, `scope_bound`), at two warps, and leaves
+  out system-scope acq_rel fences. It has no concurrent assertion in
+  `rl_scope`, because it depends on the harness's environment.
+- Fences and parked releases of one tile are served lowest warp first. With
+  more than two warps nothing bounds the wait of a high warp while lower warps
+  keep releasing, and the two-warp proof cannot show it.
+- A store-acknowledgment counter is exact and cannot underflow, but it holds
+  at most 255 stores of a warp and epoch in flight, and no proof or test shows
+  that the queues and buffers of the design keep a warp under that.
+- The crossbar response port is proved at a queue depth of 3 and an age limit
+  of 3 (`xbar_rsp_port_small`), not at the built age limit of 16, for which
+  PDR gave no result in 7 minutes.
