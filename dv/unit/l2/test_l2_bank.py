@@ -647,10 +647,12 @@ async def test_dirty_eviction(dut):
         bench.store(laddr, 0xB)
     await bench.drain()
     # Sixteen more lines of the set push the dirty lines out. With fewer
-    # write-back entries a dirty line can stay while a clean one leaves, so
-    # more lines follow until every dirty line has been written back.
+    # write-back entries than the product a dirty line can stay while a clean
+    # one leaves, so there more lines follow until every dirty line has been
+    # written back. At the product's sizes the first twenty must do it.
     first_tag = 4
-    for _ in range(3):
+    batches = 1 if SIZES["L2_WB"] >= package_sizes("")["L2_WB"] else 3
+    for _ in range(batches):
         for tag in range(first_tag, first_tag + 20):
             bench.load(line(17, tag), 0xF)
         first_tag += 20
