@@ -117,7 +117,7 @@ in Verilator.
 | Atomic ALU alone, worst setup slack at the slow corner (loop) | 3.125 ns clock | +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
 | Whole top with the system-scope unit and the MSHR fixes, before the L1 clear pass, the L2 MSHR split and the shared AXI multiplexer: cells, macros, worst setup slack | 3.125 ns clock | 2,004,946, 268, +635 ps (tile scope engine, no failing endpoint) | `make synth` |
 | `rl_l2_bank` with the L2 MSHR split, synthesized alone | 3.125 ns clock | 219,015, 39, +609 ps (no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
-| RTL line and branch coverage from the unit and top-level suites, 6 exclusions with reasons | at least 90% each | 99.9% of lines (3,145 of 3,149), 99.8% of branches (967 of 969) | `make coverage` |
+| RTL line and branch coverage from the unit and top-level suites, 3 exclusions with reasons, and the 15 cover points of the test plan | at least 90% each, every cover point hit | 99.9% of lines (3,234 of 3,238), 99.8% of branches (997 of 999), 15 of 15 cover points hit | `make coverage` |
 | `rl_l1` with the clear pass of parked releases, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 144,612, 28, +644 ps (no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
 | `rl_l1` at the layout sizes, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 85,302, 16, +806 ps | `make synth SYN_DESIGN=rl_l1 SYN_SIZE=RL_LAYOUT` |
 | `rl_l2_bank` at the layout sizes, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 147,980, 24, +746 ps | `make pnr PNR_DESIGN=rl_l2_bank`, synthesis step |
@@ -186,3 +186,7 @@ Synthesis figures are before placement, with no wire delay.
 - The crossbar response port is proved at a queue depth of 3 and an age limit
   of 3 (`xbar_rsp_port_small`), not at the built age limit of 16, for which
   PDR gave no result in 7 minutes.
+- `bash .ci/run` takes 22.5 minutes on eight cores with 124 minutes of CPU
+  time, so a two-core machine is estimated at about an hour, and at up to
+  115 minutes when other work loads it, close to the 120 minutes of CI (see
+  Verification, CI time).
