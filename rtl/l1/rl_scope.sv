@@ -103,6 +103,7 @@ module rl_scope
   logic                                    in_park;
   logic                                    in_forward;
   acq_e                                    in_acq_kind;
+  logic    [    WARP_IDX_W-1:0]            in_row;
   logic                                    in_pipe;
   logic                                    look_parked;
   logic                                    look_line;
@@ -217,6 +218,7 @@ module rl_scope
   // Request decode
   always_comb begin
     in_laddr = i_req.hdr.addr[PADDR_W-1:LINE_OFF_W];
+    in_row = warp_idx(i_req.hdr.warp);
     in_fence = (i_req.hdr.op == OP_FENCE);
     in_release = (i_req.hdr.sem == SEM_RELEASE) || (i_req.hdr.sem == SEM_ACQ_REL);
     in_acquire = ((i_req.hdr.sem == SEM_ACQUIRE) || (i_req.hdr.sem == SEM_ACQ_REL)) && (i_req.hdr.scope != SCOPE_WG);
@@ -238,7 +240,7 @@ module rl_scope
                     || (i_wait_busy && i_wait_warp == WARP_W'(warp))
                     || (event_busy && event_warp == WARP_W'(warp));
     end
-    in_pipe = pipe_has[warp_idx(i_req.hdr.warp)];
+    in_pipe = pipe_has[in_row];
   end
 
   // Port stalls. A release waits at the port until its warp has nothing left
@@ -305,8 +307,8 @@ module rl_scope
 
   always_ff @(posedge i_clk) begin
     if (park_in && i_req.last) begin
-      park_epoch_r[warp_idx(i_req.hdr.warp)] <= epoch_r[warp_idx(i_req.hdr.warp)];
-      park_acq_r[warp_idx(i_req.hdr.warp)]   <= in_acquire;
+      park_epoch_r[in_row] <= epoch_r[in_row];
+      park_acq_r[in_row]   <= in_acquire;
     end
   end
 
@@ -371,7 +373,7 @@ module rl_scope
     if (!i_rst_n) begin
       epoch_r <= '0;
     end else if (flip) begin
-      epoch_r[warp_idx(i_req.hdr.warp)] <= !epoch_r[warp_idx(i_req.hdr.warp)];
+      epoch_r[in_row] <= !epoch_r[in_row];
     end
   end
 
@@ -401,18 +403,18 @@ module rl_scope
         fence_sys_done_r[warp_idx(sys_warp_r)] <= 1'b1;
       end
       if (fence_take) begin
-        fence_valid_r[warp_idx(i_req.hdr.warp)]    <= 1'b1;
-        fence_sys_done_r[warp_idx(i_req.hdr.warp)] <= 1'b0;
+        fence_valid_r[in_row]    <= 1'b1;
+        fence_sys_done_r[in_row] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (fence_take) begin
-      fence_tag_r[warp_idx(i_req.hdr.warp)]     <= i_req.hdr.tag;
-      fence_release_r[warp_idx(i_req.hdr.warp)] <= in_release;
-      fence_epoch_r[warp_idx(i_req.hdr.warp)]   <= epoch_r[warp_idx(i_req.hdr.warp)];
-      fence_acq_r[warp_idx(i_req.hdr.warp)]     <= in_acq_kind;
+      fence_tag_r[in_row]     <= i_req.hdr.tag;
+      fence_release_r[in_row] <= in_release;
+      fence_epoch_r[in_row]   <= epoch_r[in_row];
+      fence_acq_r[in_row]     <= in_acq_kind;
     end
   end
 
@@ -573,7 +575,7 @@ module rl_scope
 
   always_ff @(posedge i_clk) begin
     if (flip) begin
-      stamp_r[warp_idx(i_req.hdr.warp)] <= now_r;
+      stamp_r[in_row] <= now_r;
     end
   end
 
@@ -586,14 +588,12 @@ module rl_scope
   count_t inc_before;
   count_t dec_before;
   logic fence_slot_free;
-  logic [WARP_IDX_W-1:0] req_row;
 
-  assign req_row = warp_idx(i_req.hdr.warp);
-  assign in_warp_busy = fence_valid_r[req_row] || acq_valid_r[req_row];
-  assign flip_into_zero = count_zero[req_row][!epoch_r[req_row]];
+  assign in_warp_busy = fence_valid_r[in_row] || acq_valid_r[in_row];
+  assign flip_into_zero = count_zero[in_row][!epoch_r[in_row]];
   assign inc_before = count_r[inc_warp][inc_epoch];
   assign dec_before = count_r[i_cu_rsp_warp][i_cu_rsp_epoch];
-  assign fence_slot_free = !fence_valid_r[req_row];
+  assign fence_slot_free = !fence_valid_r[in_row];
 
   a_flip_into_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flip |-> flip_into_zero)
