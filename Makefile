@@ -166,9 +166,11 @@ SYN_DESIGN ?= $(TOP)
 SYN_BUILD  ?= $(BUILD)/synth
 SYN_CORES  ?= 2
 SYN_SIZE   ?=
-SYN_FLOW    = $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
+# ORFS on syn/config.mk: work folder, design, cores, then any other variables
+orfs_flow   = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/config.mk RL_ROOT=$(CURDIR) \
-              DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(SYN_CORES) RL_SIZE=$(SYN_SIZE)
+              DESIGN_NAME=$(2) NUM_CORES=$(3) $(4)
+SYN_FLOW    = $(call orfs_flow,$(SYN_BUILD),$(SYN_DESIGN),$(SYN_CORES),RL_SIZE=$(SYN_SIZE))
 SYN_EXPECT  = $(if $(filter rl_top,$(SYN_DESIGN)),--expect 'g_tile*u_l1' u_xbar 'g_bank*u_bank' 'g_dram*u_mux' u_csr)
 
 .PHONY: synth mutants
@@ -183,9 +185,7 @@ synth:
 PNR_DESIGN ?= rl_l2_bank rl_l1
 PNR_BUILD  ?= $(BUILD)/pnr
 PNR_CORES  ?= 2
-PNR_FLOW    = $(MAKE) -C $(PNR_BUILD)/$$design -f $(FLOW_HOME)/Makefile \
-              DESIGN_CONFIG=$(CURDIR)/syn/config.mk RL_ROOT=$(CURDIR) \
-              DESIGN_NAME=$$design NUM_CORES=$(PNR_CORES) RL_SIZE=RL_LAYOUT RL_RESET_TIMED=1
+PNR_FLOW    = $(call orfs_flow,$(PNR_BUILD)/$$design,$$design,$(PNR_CORES),RL_SIZE=RL_LAYOUT RL_RESET_TIMED=1)
 
 .PHONY: pnr
 pnr:
