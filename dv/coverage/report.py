@@ -210,17 +210,20 @@ def declared_covers():
     return declared
 
 
+def cover_counts(files):
+    """Cover point counts of parsed coverage data, as (file, label) to count, added over the
+    instances and generate iterations of each label."""
+    counts = defaultdict(int)
+    for name, coverage in files.items():
+        for (_, label), count in coverage.covers.items():
+            counts[(name, label)] += count
+    return counts
+
+
 def test_covers(folder):
     """Cover point counts of each test's own data file under folder, as test to (file, label)
     to count."""
-    counts = {}
-    for data in sorted(folder.glob("*/coverage.dat")):
-        per_test = defaultdict(int)
-        for name, coverage in read_data(data).items():
-            for (_, label), count in coverage.covers.items():
-                per_test[(name, label)] += count
-        counts[data.parent.name] = per_test
-    return counts
+    return {data.parent.name: cover_counts(read_data(data)) for data in sorted(folder.glob("*/coverage.dat"))}
 
 
 def percent(hit, total):
@@ -317,10 +320,7 @@ def main():
     # Cover points: every declared one must be in the data and hit. Points of one label are
     # added over their instances and generate iterations.
     print()
-    hits = defaultdict(int)
-    for name, coverage in files.items():
-        for (_, label), count in coverage.covers.items():
-            hits[(name, label)] += count
+    hits = cover_counts(files)
     unknown = sorted(key for key in hits if key not in declared)
     missing_covers = sorted(key for key in declared if key not in hits)
     unhit = sorted(key for key in declared if key in hits and hits[key] == 0)
