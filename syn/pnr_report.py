@@ -24,8 +24,11 @@ DRC_HEAD = re.compile(r"^violation type: ")
 DRC_DETAIL = re.compile(r"^\s+(srcs:|bbox = |congestion )")
 ROUTE_COUNT = re.compile(r"Number of violations = (\d+)")
 
-# The flow's own final report, worst slack over every corner
-FINISH_SLACK = re.compile(r"^worst slack (max|min) (-?\d+(?:\.\d+)?)$")
+# The flow's own final report: worst setup slack, and the hold slack of the
+# worst min-delay path, both over every corner
+FINISH_SLACK = re.compile(r"^worst slack max (-?\d+(?:\.\d+)?)$")
+FINISH_SECTION = re.compile(r"^finish (.+)$")
+PATH_SLACK = re.compile(r"^(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)$")
 
 
 class ReportError(Exception):
@@ -79,12 +82,22 @@ def read_route_log(path):
 
 def read_finish(path):
     worst = {}
+    section = None
     for line in read_lines(path):
-        match = FINISH_SLACK.match(line.strip())
+        text = line.strip()
+        match = FINISH_SECTION.match(text)
         if match:
-            worst[match.group(1)] = float(match.group(2))
+            section = match.group(1)
+            continue
+        match = FINISH_SLACK.match(text)
+        if match and section == "report_worst_slack":
+            worst["max"] = float(match.group(1))
+            continue
+        match = PATH_SLACK.match(text)
+        if match and section == "report_checks -path_delay min" and "min" not in worst:
+            worst["min"] = float(match.group(1))
     if set(worst) != {"max", "min"}:
-        raise ReportError(f"{path.name}: missing the worst setup or hold slack")
+        raise ReportError(f"{path.name}: missing the worst setup slack or the worst hold path")
     return worst
 
 
