@@ -85,6 +85,65 @@ For example, warp 5 stores X (epoch 0), issues a release fence (epoch flips
 to 1), and its younger stores count in epoch 1. The fence answers once
 counter 0 is zero, however many epoch-1 stores are still in flight.
 
+A counter is 8 bits wide, and it never wraps, because the block can hold at
+most 108 stores and atomics of one warp that are counted and not yet
+acknowledged. From its increment to its acknowledgment each of them sits in
+one of the places below. A two-beat store takes two entries of a queue of
+beats, so one-beat stores give the most. The CU contract alone would allow
+256 of them, one per tag, which is one too many.
+
+.. list-table:: Counted stores and atomics of one warp, product sizes
+   :header-rows: 1
+
+   * - Place
+     - Limit
+     - Stores
+   * - P1 of the L1 pipeline
+     - One request
+     - 1
+   * - Crossbar request queue of the tile
+     - ``L1_XQ_DEPTH`` beats
+     - 4
+   * - Crossbar queue of the tile and a bank, and the bank's output register
+     - ``XREQ_DEPTH`` + 1 beats, four banks
+     - 20
+   * - Input FIFO of a bank
+     - Two beats, four banks
+     - 8
+   * - Payload entries of a bank, held from P0 until P4 writes the store,
+       also while it waits in the replay queue
+     - ``L2_PAYLOAD``, four banks
+     - 16
+   * - Write-through entries of a bank, reserved at P2 and freed when the
+       acknowledgment pass takes them at P4
+     - ``L2_WT``, four banks
+     - 32
+   * - Response credits of a bank toward the tile, which cover a response
+       from P0 through the bank's response register and the crossbar response
+       queue
+     - ``XRSP_DEPTH``, four banks
+     - 24
+   * - Crossbar response register, the tile's fill register and the CU port
+       register
+     - One beat each
+     - 3
+   * - Total
+     -
+     - 108
+
+A store in P3 or P4 holds a payload entry together with a write-through
+reservation or a credit, so the sum is an upper bound. At the ``RL_LAYOUT``
+sizes it is 90, and at ``RL_FORMAL`` it is 50. The proof of the engine
+assumes at most 255 in flight, which these bounds cover. In every simulation
+``a_count_overflow`` checks that no counter increments from 255.
+``test_system_one_warp_stores_held`` comes closest. One warp sends one-beat
+window stores to all four banks while the host holds its write responses,
+and 80 of them are outstanding at the CU port at once, so at least 77 are
+counted (the checker's queue holds the other three). Their credits stay
+unused there, because no acknowledgment is on its way. A bank's fourth
+payload entry stays free as well, because three stores that replay for a
+write-through entry keep the bank's P0 from taking another store.
+
 Load ordering by grant
 ----------------------
 

@@ -591,6 +591,14 @@ reader's loads are ordered, and the log shows how often it occurs otherwise.
      - The host holds its write responses while every CU sends window stores,
        an atomic and a release fence. No window store, atomic or release may
        answer until the responses flow, six times
+   * - ``test_system_one_warp_stores_held``
+     - The host holds its write responses (its model taking every write
+       meanwhile) while one warp sends 120 one-beat window stores over the
+       four banks and then a release, three times with different CUs and
+       release kinds. Once the port takes nothing more, none may have
+       answered, and the warp must have at least 80 and at most 111 stores
+       outstanding (the 108 the tile can count and the checker's three). The
+       release must answer after the last store
    * - ``test_dr09_generation_refetch``
      - Design-review finding 9. Some sectors of a window line are cached in
        the L2 (and an L1), the host changes one byte, a warp acquires at
@@ -1365,7 +1373,9 @@ then complete too early. The proved properties are:
   warp is unacknowledged.
 * Every acknowledgment counter equals the number of stores and atomics of its
   warp and epoch in flight, so it neither overflows nor underflows as long as
-  at most 255 of them are in flight. The engine does not limit them itself.
+  at most 255 of them are in flight. The engine does not limit them itself,
+  but the queues and entries of the block hold at most 108 of one warp (scope
+  engine note, Store acknowledgments and epochs).
 * A warp has at most one release pending.
 * Once a release may go, it completes within 11 cycles, whatever younger
   stores and acknowledgments arrive meanwhile. A release may go when its
@@ -1631,8 +1641,10 @@ proof does not look at W data, strobes, the lookup port or the error event.
 The scope engine's bound is shown to depth 32 only and for two warps. Fences
 are answered and parked accesses issued lowest warp first, so with more than
 two warps nothing here bounds how long a high warp's ready release waits
-while lower warps keep releasing. Nothing in the engine keeps more than 255
-stores of one warp and epoch out of flight. The response port is proved at a
+while lower warps keep releasing. That at most 108 stores of one warp are in
+flight is a count of the block's queues and entries, not a proof, and it is
+checked in simulation by ``a_count_overflow`` and
+``test_system_one_warp_stores_held``. The response port is proved at a
 queue depth and age limit smaller than built. The concurrent assertions at the
 end of each module are not part of these proofs.
 

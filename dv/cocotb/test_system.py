@@ -17,7 +17,7 @@ from rl_env import (
     store,
 )
 from rl_model import atomic_result
-from rl_types import LINE_BYTES, N_BANK, N_CU, N_WARP, SECTOR_BYTES, Aop, Op, Scope, Sem, bank_of
+from rl_types import BEAT_BYTES, LINE_BYTES, N_BANK, N_CU, N_WARP, SECTOR_BYTES, Aop, Op, Scope, Sem, bank_of
 
 # A 4 GiB window at 512 GiB, as in the register description
 WINDOW_BASE = 0x80_0000_0000
@@ -496,6 +496,102 @@ async def test_system_ack_after_write_response(dut):
         env.hold_host_write_responses(False)
         for issue in issues + releases + dram_loads:
             await answer(issue, "request after the hold")
+    await env.finish()
+    write_throughs.check()
+
+
+# Stores of one warp in flight
+
+# One-beat window stores of one tile that wait while the host holds its write responses, at the
+# product's sizes. In each bank they fill the write-through entries (8), three of the four
+# payload entries and the input FIFO (2), then the crossbar's output register (1) and the queue
+# of the tile and bank (4). Three stores that replay for a write-through entry keep P0 busy, and
+# while the picked one waits for its slots P0 takes no new store, so the fourth payload entry
+# stays free (L2 bank pipeline note, Slots and response beats). In the tile they fill the
+# crossbar request queue (4), P1 (1) and the checker's queue (3), which lies in front of the
+# acknowledgment counter.
+HELD_PER_BANK = 8 + 3 + 2 + 1 + 4
+HELD_IN_TILE = 4 + 1 + 3
+HELD_REACHED = N_BANK * HELD_PER_BANK + HELD_IN_TILE
+
+# The most stores of one warp that a tile can count and not yet have acknowledged (scope engine
+# note, Store acknowledgments and epochs), plus the checker's queue
+COUNTED_MAX = 108
+CHECKER_DEPTH = 3
+HELD_STORES = 120
+HELD_QUIET = 200
+
+
+@cocotb.test()
+async def test_system_one_warp_stores_held(dut):
+    """One warp sends one-beat window stores to all four banks while the host holds its write
+    responses, until every queue and entry on their way is full, and then a release. None may
+    answer while held, the warp must have as many stores outstanding as those queues and entries
+    hold, and the release must answer after the last of them."""
+    env = await system_setup(dut, 905, host_latency=0)
+    rng = env.rng
+
+    # The host model stops taking writes once two write responses wait. A host that takes every
+    # write lets all eight write-through entries of a bank fill.
+    env.host.write_if.b_channel.queue_occupancy_limit = -1
+    lines = window_lines(env)
+    write_throughs = WriteThroughs(env)
+    targets = [lines.take(bank, 4) for bank in range(N_BANK)]
+    answered_at = {}
+
+    def answered(cu, cycle, req, response):
+        answered_at[(cu, req.warp, req.tag)] = cycle
+
+    env.sb.add_listener(answered)
+    episodes = [
+        (0, 5, "fence.rel", Scope.DEVICE),
+        (1, 47, "st.rel", Scope.SYSTEM),
+        (3, 0, "fence.acq_rel", Scope.WG),
+    ]
+    for cu, warp, how, scope in episodes:
+        what = f"cu {cu} warp {warp} {how}"
+        answered_at.clear()
+        env.hold_host_write_responses(True)
+        stores = []
+        for index in range(HELD_STORES):
+            bank = index % N_BANK
+            line = targets[bank][index // N_BANK % len(targets[bank])]
+            offset = WORD_BYTES * rng.randrange(BEAT_BYTES // WORD_BYTES)
+            stores.append(env.submit(cu, word_store(warp, line + offset, rng.getrandbits(32),
+                                                    scope=rng.choice(SCOPES))))
+        if how == "st.rel":
+            release = env.submit(cu, word_store(warp, targets[0][0], rng.getrandbits(32), scope, Sem.RELEASE))
+        else:
+            release = env.submit(cu, fence(warp, Sem.RELEASE if how == "fence.rel" else Sem.ACQ_REL, scope))
+
+        # Hold until the port has taken nothing for a while
+        start = env.cycle
+        peak = 0
+        quiet = 0
+        accepted = env.accepted
+        while quiet < HELD_QUIET:
+            await RisingEdge(dut.clk)
+            assert env.cycle - start < 3000, f"{what}: the port kept taking stores for 3,000 cycles"
+            held = sum(1 for issue in stores if issue.accept_cycle is not None and issue.response is None)
+            peak = max(peak, held)
+            quiet = quiet + 1 if env.accepted == accepted else 0
+            accepted = env.accepted
+        early = [issue for issue in stores + [release] if issue.response is not None]
+        assert not early, (f"{what}: {len(early)} stores or the release answered while the host held every "
+                           "write response")
+        assert peak >= HELD_REACHED, f"{what}: at most {peak} stores outstanding, expected {HELD_REACHED}"
+        assert peak <= COUNTED_MAX + CHECKER_DEPTH, (
+            f"{what}: {peak} stores outstanding, more than the {COUNTED_MAX} the tile can count and the "
+            f"{CHECKER_DEPTH} in front of its counter")
+        dut._log.info("%s: %d stores outstanding while the write responses were held", what, peak)
+
+        env.hold_host_write_responses(False)
+        for issue in stores:
+            await answer(issue, f"{what}: store")
+        await answer(release, f"{what}: release")
+        last = max(answered_at[(cu, warp, issue.req.tag)] for issue in stores)
+        done = answered_at[(cu, warp, release.req.tag)]
+        assert done > last, f"{what}: release answered at cycle {done}, the last older store at cycle {last}"
     await env.finish()
     write_throughs.check()
 

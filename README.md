@@ -180,9 +180,6 @@ Synthesis figures are before placement, with no wire delay.
 - Fences and parked releases of one tile are served lowest warp first. With
   more than two warps nothing bounds the wait of a high warp while lower warps
   keep releasing, and the two-warp proof cannot show it.
-- A store-acknowledgment counter is exact and cannot underflow, but it holds
-  at most 255 stores of a warp and epoch in flight, and no proof or test shows
-  that the queues and buffers of the design keep a warp under that.
 - The crossbar response port is proved at a queue depth of 3 and an age limit
   of 3 (`xbar_rsp_port_small`), not at the built age limit of 16, for which
   PDR gave no result in 7 minutes.
