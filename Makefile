@@ -180,21 +180,28 @@ synth:
 	$(SYN_FLOW) synth vars
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/report.py --work $(SYN_BUILD) --design $(SYN_DESIGN) $(SYN_EXPECT)
 
-# Layout on ASAP7 at the RL_LAYOUT sizes, outside CI: the bank, then the tile,
-# each in a folder of its own under PNR_BUILD, up to the flow's final report
-PNR_DESIGN ?= rl_l2_bank rl_l1
+# Layout on ASAP7 at the RL_LAYOUT sizes, outside CI, unit by unit: the bank's
+# and then the tile's blocks, each in a folder of its own under PNR_BUILD, up to
+# the flow's final report. Every block is tried; the target fails at the end if
+# any block failed its flow or its sign-off figures.
+PNR_BANK   = rl_l2_wt rl_l2_mshr rl_l2_pipe_front rl_l2_pipe_decide rl_l2_pipe_replay rl_l2_pipe_input rl_l2_pipe_data
+PNR_TILE   = rl_l1_check rl_scope rl_l1_lookup rl_l1_mshr rl_l1_fill rl_l1_rsp
+PNR_DESIGN ?= $(PNR_BANK) $(PNR_TILE)
 PNR_BUILD  ?= $(BUILD)/pnr
 PNR_CORES  ?= 2
-PNR_FLOW    = $(call orfs_flow,$(PNR_BUILD)/$$design,$$design,$(PNR_CORES),RL_SIZE=RL_LAYOUT RL_RESET_TIMED=1)
+PNR_IO_LATENCY ?= 60
+PNR_FLOW    = $(call orfs_flow,$(PNR_BUILD)/$$design,$$design,$(PNR_CORES),RL_SIZE=RL_LAYOUT RL_RESET_TIMED=1 RL_IO_LATENCY=$(PNR_IO_LATENCY))
 
 .PHONY: pnr
 pnr:
 	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }
-	set -e; for design in $(PNR_DESIGN); do \
+	failed=; for design in $(PNR_DESIGN); do \
 	  mkdir -p $(PNR_BUILD)/$$design; \
-	  $(PNR_FLOW) logs/asap7/$$design/base/6_report.log; \
-	  $(PYTHON) syn/pnr_report.py --work $(PNR_BUILD)/$$design --design $$design; \
-	done
+	  if $(PNR_FLOW) logs/asap7/$$design/base/6_report.log && \
+	     $(PYTHON) syn/pnr_report.py --work $(PNR_BUILD)/$$design --design $$design; then :; \
+	  else failed="$$failed $$design"; fi; \
+	done; \
+	test -z "$$failed" || { echo "make pnr: failed:$$failed"; exit 1; }
 
 # Netlist checks, outside CI: tile 0 and bank 0 replaced by their make synth netlists in one
 # top-level test, and each netlist brought out of reset from unknown state in Icarus
