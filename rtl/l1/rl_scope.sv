@@ -162,6 +162,7 @@ module rl_scope
   logic    [        N_WARP-1:0]            sys_want;
   logic                                    fence_fire;
   logic    [        WARP_W-1:0]            fence_pick;
+  logic    [        N_WARP-1:0]            fence_after_r;
   logic                                    fence_rsp_valid_r;
   cu_rsp_t                                 fence_rsp_r;
   logic                                    fence_flash_r;
@@ -187,6 +188,8 @@ module rl_scope
   sys_e                                    sys_state_r;
   logic                                    sys_for_rsp_r;
   logic    [        WARP_W-1:0]            sys_warp_r;
+  logic    [        WARP_W-1:0]            sys_pick;
+  logic    [        N_WARP-1:0]            sys_after_r;
   logic                                    sys_done;
 
   // Release wait
@@ -209,6 +212,22 @@ module rl_scope
       end
     end
     return idx;
+  endfunction
+
+  // Round robin: the first warp of vec above the last one served, else the
+  // first of vec. The two encoders work side by side, so the pick is only a
+  // multiplexer deeper than a fixed priority.
+  function automatic logic [WARP_W-1:0] next_of(input logic [N_WARP-1:0] vec,
+                                                input logic [N_WARP-1:0] after);
+    return ((vec & after) != '0) ? first_of(vec & after) : first_of(vec);
+  endfunction
+
+  function automatic logic [N_WARP-1:0] above(input logic [WARP_W-1:0] idx);
+    logic [N_WARP-1:0] mask;
+    for (int unsigned k = 0; k < N_WARP; k++) begin
+      mask[k] = WARP_W'(k) > idx;
+    end
+    return mask;
   endfunction
 
   function automatic logic [RELEASE_WAIT_W-1:0] saturate(input stamp_t wait_cycles);
@@ -388,16 +407,18 @@ module rl_scope
       fence_ready[warp] = fence_go[warp] && (fence_acq_r[warp] != ACQ_SYSTEM || fence_sys_done_r[warp]);
     end
     fence_fire = (fence_ready != '0);
-    fence_pick = first_of(fence_ready);
+    fence_pick = next_of(fence_ready, fence_after_r);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fence_valid_r    <= '0;
       fence_sys_done_r <= '0;
+      fence_after_r    <= '0;
     end else begin
       if (fence_fire) begin
         fence_valid_r[warp_idx(fence_pick)] <= 1'b0;
+        fence_after_r                       <= above(fence_pick);
       end
       if (sys_done && !sys_for_rsp_r) begin
         fence_sys_done_r[warp_idx(sys_warp_r)] <= 1'b1;
@@ -484,12 +505,14 @@ module rl_scope
   // Generation advance. A held response beat goes first, because it stalls
   // every response of the tile while it waits.
   assign sys_done = (sys_state_r == SYS_WAIT) && i_sys_acq_done;
+  assign sys_pick = next_of(sys_want, sys_after_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sys_state_r   <= SYS_IDLE;
       sys_for_rsp_r <= 1'b0;
       sys_warp_r    <= '0;
+      sys_after_r   <= '0;
     end else begin
       case (sys_state_r)
         SYS_IDLE: begin
@@ -500,7 +523,8 @@ module rl_scope
           end else if (sys_want != '0) begin
             sys_state_r   <= SYS_WAIT;
             sys_for_rsp_r <= 1'b0;
-            sys_warp_r    <= first_of(sys_want);
+            sys_warp_r    <= sys_pick;
+            sys_after_r   <= above(sys_pick);
           end
         end
         SYS_WAIT: begin

@@ -66,6 +66,7 @@ module rl_scope_park
   logic                                     data_r;
   logic                                     start;
   logic       [    WARP_W-1:0]              pick;
+  logic       [    N_WARP-1:0]              after_r;
   logic                                     last_beat;
   logic                                     finish;
   logic                                     read;
@@ -82,6 +83,21 @@ module rl_scope_park
       end
     end
     return idx;
+  endfunction
+
+  // Round robin: the first warp of vec above the last one issued, else the
+  // first of vec
+  function automatic logic [WARP_W-1:0] next_of(input logic [N_WARP-1:0] vec,
+                                                input logic [N_WARP-1:0] after);
+    return ((vec & after) != '0) ? first_of(vec & after) : first_of(vec);
+  endfunction
+
+  function automatic logic [N_WARP-1:0] above(input logic [WARP_W-1:0] idx);
+    logic [N_WARP-1:0] mask;
+    for (int unsigned k = 0; k < N_WARP; k++) begin
+      mask[k] = WARP_W'(k) > idx;
+    end
+    return mask;
   endfunction
 
   // Park
@@ -103,7 +119,7 @@ module rl_scope_park
 
   // Issue sequencer
   always_comb begin
-    pick      = first_of(i_ready);
+    pick      = next_of(i_ready, after_r);
     start     = !active_r && i_allow && (i_ready != '0);
     last_beat = !two_r[warp_idx(warp_r)] || half_r;
     finish    = data_r && i_req_take && last_beat;
@@ -123,11 +139,13 @@ module rl_scope_park
       data_r   <= 1'b0;
       warp_r   <= '0;
       half_r   <= 1'b0;
+      after_r  <= '0;
     end else begin
       data_r <= read;
       if (start) begin
         active_r <= 1'b1;
         warp_r   <= pick;
+        after_r  <= above(pick);
         half_r   <= first_half_r[warp_idx(pick)];
       end else if (finish) begin
         active_r <= 1'b0;

@@ -73,8 +73,10 @@ module tb_l1
     output logic        o_release_valid,
     output logic [15:0] o_release_wait,
 
-    output logic o_hold_busy,
-    output logic o_flash
+    output logic              o_hold_busy,
+    output logic              o_flash,
+    output logic              o_park_done,
+    output logic [WARP_W-1:0] o_park_warp
 );
 
   cu_req_t  req;
@@ -146,6 +148,8 @@ module tb_l1
 
   assign o_hold_busy    = u_l1.u_core.u_fill.hold_valid_r;
   assign o_flash        = flash_r;
+  assign o_park_done    = u_l1.u_scope.park_done;
+  assign o_park_warp    = u_l1.u_scope.park_req.hdr.warp;
 
   assign o_cu_rsp_warp  = rsp.warp;
   assign o_cu_rsp_tag   = rsp.tag;

@@ -191,6 +191,7 @@ class Env:
         self.sys_events = []
         self.flash_cycles = []
         self.release_wait_max = 0
+        self.park_issues = []
 
     # Stimulus
     def free_key(self, warp=None):
@@ -397,6 +398,8 @@ class Env:
             self.flash_cycles.append(self.cycle)
         if int(dut.o_release_valid.value):
             self.release_wait_max = max(self.release_wait_max, int(dut.o_release_wait.value))
+        if int(dut.o_park_done.value):
+            self.park_issues.append((self.cycle, int(dut.o_park_warp.value)))
         done = 0
         if int(dut.o_sys_acq_req.value):
             if self.sys_wait == 0:

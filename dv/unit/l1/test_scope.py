@@ -299,3 +299,82 @@ async def test_fence_latency(dut):
     assert measured, "no fence waited for its stores"
     assert max(measured) <= FENCE_TARGET, f"fence latency {max(measured)} over the target"
     assert all(req.op != OP_LOAD or req.done for req in env.history[0])
+
+
+# Warps that compete with the highest warp in the fairness tests, and the
+# releases each of them keeps issuing
+RIVALS = min(7, N_WARP - 1)
+RIVAL_ROUNDS = 40
+
+
+def rival_lines(warp):
+    """Two lines of banks 1 to 3 for each rival warp, so bank 0 can be held."""
+    lines = [line for line in lines_in_bank(1, 8, base=0x3000) + lines_in_bank(2, 8, base=0x3000)
+             + lines_in_bank(3, 8, base=0x3000)]
+    return lines[2 * warp:2 * warp + 2]
+
+
+@cocotb.test()
+async def test_fence_fairness(dut):
+    """A release fence of the highest warp becomes ready while lower warps keep a
+    fence ready in every cycle. One fence answers a cycle, so a fair pick answers
+    it after at most one fence of each rival: within the grant-to-completion
+    bound of test_load_order_by_grant (8 cycles) plus one cycle per rival."""
+    env = await start(dut, latency=(4, 4), gap_prob=0.0, take_prob=1.0)
+    high = N_WARP - 1
+    bound = 8 + RIVALS
+    held = lines_in_bank(0, 1)[0]
+    env.hold_bank(0)
+
+    load = env.load(held, 0b0001, scope=SCOPE_DEVICE, key=key(env, high))
+    fence = env.fence(SEM_RELEASE, SCOPE_DEVICE, key=key(env, high))
+    await env.run(until=lambda: fence.accepted is not None, limit=200)
+    rivals = [env.fence(SEM_RELEASE, SCOPE_WG, key=key(env, warp))
+              for _ in range(RIVAL_ROUNDS) for warp in range(RIVALS)]
+    await env.run(cycles=40, until_idle=False)
+    assert fence.done is None, "release fence answered before its older load was granted"
+
+    env.free_bank(0)
+    await env.run()
+    wait = fence.done - load.taken
+    later = sum(1 for rival in rivals if rival.done > fence.done)
+    dut._log.info("grant to answer of warp %d: %d cycles with %d rivals, bound %d, "
+                  "%d rival fences answered after it", high, wait, RIVALS, bound, later)
+    assert wait <= bound, f"fence of warp {high} answered {wait} cycles after its grant"
+    assert later > 0, "the rivals stopped before the fence was answered"
+
+
+@cocotb.test()
+async def test_park_fairness(dut):
+    """A store-release of the highest warp becomes ready while lower warps keep
+    parking two-beat store-releases. A fair pick issues it after at most the
+    issue in progress and one issue of each rival. An issue takes the read
+    ahead of the beats, two beats and the clear pass of the release parked
+    behind it, so the bound is four cycles for each of them and for its own
+    issue, counted from its older store's acknowledgment."""
+    env = await start(dut, latency=(4, 4), gap_prob=0.0, take_prob=1.0)
+    high = N_WARP - 1
+    bound = 4 * (RIVALS + 2)
+    held = lines_in_bank(0, 1)[0]
+    flag = lines_in_bank(1, 1, base=0x4000)[0]
+    env.hold_bank(0)
+
+    older = env.store(held, 0b0001, key=key(env, high))
+    release = env.store(flag, 0b1111, sem=SEM_RELEASE, scope=SCOPE_DEVICE, key=key(env, high))
+    await env.run(until=lambda: release.accepted is not None, limit=200)
+    rivals = [env.store(rival_lines(warp)[rounds % 2], 0b1111, sem=SEM_RELEASE,
+                        scope=SCOPE_DEVICE, key=key(env, warp))
+              for rounds in range(RIVAL_ROUNDS) for warp in range(RIVALS)]
+    await env.run(cycles=60, until_idle=False)
+    assert release.sent is None, "store-release issued before its older store was acknowledged"
+
+    env.free_bank(0)
+    await env.run()
+    issued = [cycle for cycle, warp in env.park_issues if warp == high]
+    assert len(issued) == 1, f"warp {high} issued {len(issued)} parked releases"
+    wait = issued[0] - older.done
+    later = sum(1 for rival in rivals if rival.sent > release.sent)
+    dut._log.info("acknowledgment to issue of warp %d: %d cycles with %d rivals, bound %d, "
+                  "%d rival releases sent after it", high, wait, RIVALS, bound, later)
+    assert wait <= bound, f"store-release of warp {high} issued {wait} cycles after its acknowledgment"
+    assert later > 0, "the rivals stopped before the store-release issued"
