@@ -156,9 +156,16 @@ slot once its conditions hold.
 Every condition above also needs the warp to have no request left in the
 pipeline, so that its last loads are recorded. All of them stay true once
 they hold, because the warp issues nothing while its fence waits. At most one
-fence answers a cycle, the lowest warp first, and the slot never refuses it.
-The checker's error beats share the slot and wait while a fence answer is in
-it.
+fence answers a cycle, and the slot never refuses it. The table picks round
+robin: it answers the first ready warp above the warp it answered last, and
+wraps to the first ready warp when there is none. A ready fence therefore
+waits for at most one answer of every other warp, one cycle each, however
+often the other warps release. For example, with fences of warps 0, 1 and 7
+ready and warp 1 answered last, warp 7 answers next, then warp 0, then warp 1.
+Both halves of the pick are priority encoders that work side by side, so the
+pick adds a masking gate and a multiplexer to the fixed-priority encoder it
+replaced, and no cycle. The checker's error beats share the slot and wait
+while a fence answer is in it.
 
 The fence latency target counts from the cycle the last older acknowledgment
 is on the CU port. The counter is zero one cycle later, the fence is picked
@@ -180,6 +187,12 @@ never between the two beats of a store that is passing through. We read a
 beat from the register file one cycle before it is offered and read it again
 every cycle until the pipeline takes it, because the register file keeps its
 output for one cycle only.
+
+Only one parked access issues at a time. The sequencer picks among the ready
+slots round robin from the warp after the one it issued last, in the same way
+as the fence table, so a ready slot waits for the issue in progress and for
+at most one issue of every other warp. An issue takes a register-file read
+and one cycle for each beat the pipeline takes.
 
 While a slot is full, the port stalls on a second release of the same warp
 and on any younger access of that warp to the parked line. The stall holds
@@ -219,7 +232,8 @@ Generation advance
 System-scope acquires of the tile run one advance at a time. ``o_sys_acq_req``
 rises for one acquire and stays high until ``i_sys_acq_done`` is seen, and
 done may come in the cycle of the request. A held response beat is served
-before a waiting fence, because it stalls every response of the tile. Until
+before a waiting fence, because it stalls every response of the tile. Among
+waiting fences the advance goes round robin, as the fence answers do. Until
 the system-scope unit exists the top answers every request at once.
 
 Release wait
@@ -294,8 +308,8 @@ detection of the 96 counters, the fence pick and the slot register fill one
 cycle. The parking register file is 128 rows of 602 bits behind
 ``rl_ram_1r1w``, which becomes 20 fakeregfile_64x64 macros in synthesis. The
 rest is in flops: about 1,350 for the load records, as many for the
-snapshots, 1,600 for the parked line addresses, 800 for the counters and 38
-for the clear pass.
+snapshots, 1,600 for the parked line addresses, 800 for the counters, 38
+for the clear pass and 144 for the warp masks of the three round-robin picks.
 
 Verification
 ------------
@@ -336,6 +350,13 @@ granted, and that no far acquire fence completes before those loads.
        release
    * - ``test_fence_latency``
      - Device release fences with hit data streaming on the port
+   * - ``test_fence_fairness``
+     - Release fence of the highest warp, ready at its older load's grant
+       while seven lower warps keep a fence ready in every cycle
+   * - ``test_park_fairness``
+     - Store-release of the highest warp, ready at its older store's
+       acknowledgment while seven lower warps keep parking two-beat
+       store-releases
    * - ``test_random`` (L1 tests)
      - Fences, load-acquires, acquire atomics and releases mixed with the L1
        traffic
@@ -343,3 +364,16 @@ granted, and that no far acquire fence completes before those loads.
 ``test_fence_latency`` measured three cycles from the last older
 acknowledgment to the fence answer for every fence that waited, against a
 target of four.
+
+The fairness tests take the highest warp of the build (47, or 7 at the
+``RL_LAYOUT`` sizes) against warps 0 to 6, which keep releasing until well
+after it is served. A fair pick serves it after at most one release of each
+of the seven, so the fence must answer within 15 cycles of its load's grant
+(the 8 cycles that ``test_load_order_by_grant`` allows, plus one answer for
+each rival), and the store-release must issue within 36 cycles of its store's
+acknowledgment (the issue in progress, one issue of each rival and its own,
+at most four cycles each for the read, two beats and the clear pass of a
+newly parked release). With the lowest warp first both waited until the
+lower warps had stopped, 244 and 781 cycles, at both sizes. With the
+round-robin picks they measured 6 and 4 cycles (``make unit-l1`` and
+``make unit-l1-layout``).

@@ -1197,6 +1197,12 @@ a time-out (600 s a proof) fails the target. The target is not part of
      - abc bmc3
      - bounded, depth 32
      - 104
+   * - ``scope_fair``
+     - ``rl_scope`` at ``RL_FORMAL`` with three warps (``RL_FORMAL_FAIR``),
+       fairness of its picks
+     - abc pdr
+     - unbounded
+     - 81
    * - ``l2_pipe_replay``
      - ``rl_l2_pipe_replay`` at ``RL_FORMAL`` widths, ``DEPTH`` 4
      - smtbmc yices
@@ -1398,6 +1404,21 @@ release that each waited for an older acknowledgment, the parked one with
 younger stores of its warp in flight. A fence that waits on the counter of
 its new epoch instead of its old one, planted in a copy, fails the first
 property after eight cycles.
+
+Two warps cannot show whether the engine's picks are fair, because a warp
+that was just served cannot be ready again in the next cycle, so the other
+warp always gets its turn. The fairness task therefore builds the engine with
+three warps (``RL_FORMAL_FAIR``) under the same environment and counts, for
+every warp, how often another warp is served while it waits: while its fence
+is ready, while its parked access is ready, and while its fence waits for the
+generation advance. PDR proves that none of these counts reaches three, so
+every other warp is served at most once ahead of a waiting warp. At three
+warps the parking register file is past the flop limit of ``rl_ram_1r1w``, so
+the task reads a model of the register-file macro with the eight rows it
+uses, which asserts that no other row is addressed. With the fixed-priority
+pick of the earlier engine planted in a copy, one pick at a time, BMC finds
+that pick's count reaching three in 6 cycles for fences, 10 for parked
+accesses and 8 for generation advances.
 
 Replay queue
 ~~~~~~~~~~~~
@@ -1628,10 +1649,11 @@ setting. The arbiter bound assumes held requests. The crossbar request proof
 covers one bank input and the order within a source, not fairness between
 sources or the back-to-back delivery of a store's two beats. The write-through
 proof does not look at W data, strobes, the lookup port or the error event.
-The scope engine's bound is shown to depth 32 only and for two warps. Fences
-are answered and parked accesses issued lowest warp first, so with more than
-two warps nothing here bounds how long a high warp's ready release waits
-while lower warps keep releasing. Nothing in the engine keeps more than 255
+The scope engine's bound is shown to depth 32 only and for two warps. Its
+fairness is proved at three warps as a count of the warps served ahead of a
+waiting one, not as a number of cycles, and it does not cover the held
+response beat of a system-scope acquire, which goes before a fence waiting
+for the generation advance. Nothing in the engine keeps more than 255
 stores of one warp and epoch out of flight. The response port is proved at a
 queue depth and age limit smaller than built. The concurrent assertions at the
 end of each module are not part of these proofs.

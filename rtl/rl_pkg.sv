@@ -11,9 +11,14 @@ package rl_pkg;
   // Size sets. The default is the product. RL_LAYOUT keeps every structure,
   // stage, macro kind and datapath width but fewer entries, so that one tile or
   // one bank fits a layout run. RL_FORMAL is the smallest set in which requests
-  // still collide, for proofs of single units.
+  // still collide, for proofs of single units. RL_FORMAL_FAIR gives it a third
+  // warp, the fewest in which two warps can pass over a third.
 `ifdef RL_FORMAL
+`ifdef RL_FORMAL_FAIR
+  localparam int unsigned N_WARP = 3;
+`else
   localparam int unsigned N_WARP = 2;
+`endif
   localparam int unsigned L1_SETS = 4;
   localparam int unsigned L1_MSHRS = 4;
   localparam int unsigned L1_MERGE = 2;

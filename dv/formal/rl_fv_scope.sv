@@ -1,9 +1,10 @@
-// Formal harness of rl_scope at the RL_FORMAL sizes (two warps). The harness counts
-// every store and atomic the engine hands to the pipeline and every
-// acknowledgment that comes back, per warp and epoch, and splits them into
-// those older than the warp's pending release and the younger ones. The
-// solver decides which class each acknowledgment belongs to, so a younger
-// store that shares the release's epoch can be acknowledged first.
+// Formal harness of rl_scope at the RL_FORMAL sizes (two warps, three for the
+// fairness task). The harness counts every store and atomic the engine hands
+// to the pipeline and every acknowledgment that comes back, per warp and
+// epoch, and splits them into those older than the warp's pending release and
+// the younger ones. The solver decides which class each acknowledgment
+// belongs to, so a younger store that shares the release's epoch can be
+// acknowledged first.
 module rl_fv_scope
   import rl_pkg::*;
 #(
@@ -15,6 +16,8 @@ module rl_fv_scope
     parameter  int unsigned CAP = 255,
     // The safety task leaves out the bound, which BMC checks to a depth
     parameter  bit          CHECK_BOUND = 1'b1,
+    // The fairness task, at three warps, counts how often a warp is passed over
+    parameter  bit          CHECK_FAIR = 1'b0,
     localparam int unsigned NET_W = 9,
     localparam int unsigned STALL_W = $clog2(STALL + 2),
     localparam int unsigned BOUND_W = $clog2(BOUND + 2)
@@ -400,6 +403,52 @@ module rl_fv_scope
       // At most one pending release a warp
       p_one_release : assert (!rel_accept || !pend_r[warp_idx(i_req.hdr.warp)]
                               || done[warp_idx(i_req.hdr.warp)]);
+    end
+  end
+
+  // Fairness of the three picks: while a warp's fence is ready, its parked
+  // access is ready or its fence waits for the generation advance, every other
+  // warp is served at most once before it
+  localparam int unsigned PASS_W = $clog2(N_WARP + 1);
+
+  logic              sys_start;
+  logic [PASS_W-1:0] fence_passed_r[N_WARP];
+  logic [PASS_W-1:0] park_passed_r [N_WARP];
+  logic [PASS_W-1:0] sys_passed_r  [N_WARP];
+
+  // An advance for a fence starts from the idle state, encoded as zero
+  assign sys_start = (u_scope.sys_state_r == '0) && !u_scope.beat_sys && (u_scope.sys_want != '0);
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned warp = 0; warp < N_WARP; warp++) begin
+      if (!i_rst_n || !u_scope.fence_ready[warp]
+          || (u_scope.fence_fire && (32'(u_scope.fence_pick) == warp))) begin
+        fence_passed_r[warp] <= '0;
+      end else if (u_scope.fence_fire && (fence_passed_r[warp] != '1)) begin
+        fence_passed_r[warp] <= fence_passed_r[warp] + 1'b1;
+      end
+      if (!i_rst_n || !u_scope.park_ready[warp]
+          || (u_scope.u_park.start && (32'(u_scope.u_park.pick) == warp))) begin
+        park_passed_r[warp] <= '0;
+      end else if (u_scope.u_park.start && (park_passed_r[warp] != '1)) begin
+        park_passed_r[warp] <= park_passed_r[warp] + 1'b1;
+      end
+      if (!i_rst_n || !u_scope.sys_want[warp]
+          || (sys_start && (32'(u_scope.sys_pick) == warp))) begin
+        sys_passed_r[warp] <= '0;
+      end else if (sys_start && (sys_passed_r[warp] != '1)) begin
+        sys_passed_r[warp] <= sys_passed_r[warp] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (check && CHECK_FAIR) begin
+      for (int unsigned warp = 0; warp < N_WARP; warp++) begin
+        assert (32'(fence_passed_r[warp]) < N_WARP);
+        assert (32'(park_passed_r[warp]) < N_WARP);
+        assert (32'(sys_passed_r[warp]) < N_WARP);
+      end
     end
   end
 

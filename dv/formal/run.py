@@ -21,6 +21,7 @@ HERE = Path(__file__).resolve().parent
 PROOFS = [
     ("scope_bound", "scope.sby", "bound", "bounded (abc bmc3, depth 32)"),
     ("xbar_rsp_port_small", "xbar_rsp_port.sby", "small", "unbounded (abc pdr)"),
+    ("scope_fair", "scope.sby", "fair", "unbounded (abc pdr)"),
     ("scope_safety", "scope.sby", "safety", "unbounded (abc pdr)"),
     ("scope_cover", "scope.sby", "cover", "cover, depth 16"),
     ("xbar_rsp_port_cover", "xbar_rsp_port.sby", "cover", "cover, depth 16"),

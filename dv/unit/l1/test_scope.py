@@ -340,6 +340,9 @@ async def test_fence_fairness(dut):
     later = sum(1 for rival in rivals if rival.done > fence.done)
     dut._log.info("grant to answer of warp %d: %d cycles with %d rivals, bound %d, "
                   "%d rival fences answered after it", high, wait, RIVALS, bound, later)
+    # Fence answers outrank crossbar responses, so the load's data waits for the rivals
+    dut._log.info("grant to data of the older load: %d cycles, last rival answered %d cycles "
+                  "after the grant", load.done - load.taken, max(rival.done for rival in rivals) - load.taken)
     assert wait <= bound, f"fence of warp {high} answered {wait} cycles after its grant"
     assert later > 0, "the rivals stopped before the fence was answered"
 

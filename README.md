@@ -34,7 +34,8 @@ an AXI4 host port. An APB register block reports errors and counts traffic.
 - Scope engine in each tile: per-warp two-epoch store-acknowledgment
   counters, load ordering by crossbar grant, parked store-releases that let
   younger accesses pass and clear only the L1 sectors they write, fences that
-  block their warp, and workgroup, device and system acquires that clear the
+  block their warp, round-robin service of ready fences and parked releases
+  between warps, and workgroup, device and system acquires that clear the
   L1 and make pending fills stale (a system acquire advances the window
   generation in every bank first).
 - Crossbar: per source and bank virtual output queues with age-aware
@@ -177,9 +178,19 @@ Synthesis figures are before placement, with no wire delay.
   only to depth 32 (`make formal`, `scope_bound`), at two warps, and leaves
   out system-scope acq_rel fences. It has no concurrent assertion in
   `rl_scope`, because it depends on the harness's environment.
-- Fences and parked releases of one tile are served lowest warp first. With
-  more than two warps nothing bounds the wait of a high warp while lower warps
-  keep releasing, and the two-warp proof cannot show it.
+- Fence answers have fixed priority over crossbar responses at the CU port.
+  While fences of enough warps answer in every cycle, no response beat of the
+  tile leaves. In `test_fence_fairness` of the L1 unit suite (`make unit-l1`
+  and `make unit-l1-layout`), where seven warps release back to back, a
+  device load's data waited 245 cycles until they stopped. Nothing bounds
+  that wait.
+- A held response beat of a system-scope acquire goes before a fence waiting
+  for the generation advance, so back-to-back system-scope load-acquires can
+  hold such a fence off. No test or proof bounds that wait.
+- The round-robin picks of fences, parked releases and generation advances in
+  the scope engine have not been synthesized. The tile's synthesis figures
+  above are from before them, and the added gates on the fence pick, which
+  sits on the tile's worst path, have not been timed.
 - A store-acknowledgment counter is exact and cannot underflow, but it holds
   at most 255 stores of a warp and epoch in flight, and no proof or test shows
   that the queues and buffers of the design keep a warp under that.
