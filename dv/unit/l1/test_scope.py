@@ -309,8 +309,7 @@ RIVAL_ROUNDS = 40
 
 def rival_lines(warp):
     """Two lines of banks 1 to 3 for each rival warp, so bank 0 can be held."""
-    lines = [line for line in lines_in_bank(1, 8, base=0x3000) + lines_in_bank(2, 8, base=0x3000)
-             + lines_in_bank(3, 8, base=0x3000)]
+    lines = sum((lines_in_bank(bank, 8, base=0x3000) for bank in (1, 2, 3)), [])
     return lines[2 * warp:2 * warp + 2]
 
 
