@@ -189,8 +189,8 @@ PNR_TILE   = rl_l1_check rl_scope rl_l1_lookup rl_l1_mshr rl_l1_fill rl_l1_rsp
 PNR_DESIGN ?= $(PNR_BANK) $(PNR_TILE)
 PNR_BUILD  ?= $(BUILD)/pnr
 PNR_CORES  ?= 2
-PNR_IO_LATENCY ?= 60
-PNR_FLOW    = $(call orfs_flow,$(PNR_BUILD)/$$design,$$design,$(PNR_CORES),RL_SIZE=RL_LAYOUT RL_RESET_TIMED=1 RL_IO_LATENCY=$(PNR_IO_LATENCY))
+PNR_FLOW    = $(call orfs_flow,$(PNR_BUILD)/$$design,$$design,$(PNR_CORES),RL_SIZE=RL_LAYOUT RL_RESET_TIMED=1 \
+              SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/pnr_cts.tcl)
 
 .PHONY: pnr
 pnr:

@@ -43,10 +43,8 @@ export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 
-# The reset is timed from the floorplan on, and inputs change no earlier than
-# a clock tree latency after the edge, both set by make pnr (see the SDC)
+# The reset is timed from the floorplan on, set by make pnr (see the SDC)
 export RL_RESET_TIMED ?= 0
-export RL_IO_LATENCY  ?= 0
 
 # Figures of make pnr, written after the final report for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(RL_ROOT)/syn/pnr_figures.tcl

@@ -16,15 +16,8 @@ set io_max [expr {0.30 * $clk_period}]
 set in_min  [expr {0.05 * $clk_period}]
 set out_min [expr {-0.02 * $clk_period}]
 
-# In layout the clock is propagated, so this block's flops capture a tree
-# latency after the ideal edge that port delays count from. A neighbor's flop
-# hangs off the same tree and launches that much later too, and without it an
-# input would need hold buffers for the whole latency. make pnr sets
-# RL_IO_LATENCY below the smallest latency of a block's tree, and it only
-# moves the earliest change of an input.
-if {[info exists ::env(RL_IO_LATENCY)] && $::env(RL_IO_LATENCY) ne ""} {
-  set in_min [expr {$in_min + $::env(RL_IO_LATENCY)}]
-}
+# In layout the clock tree step of make pnr moves the earliest change of the
+# inputs by the tree latency (see syn/pnr_cts.tcl).
 
 set reset_port  [get_ports -quiet i_rst_n]
 set data_inputs [all_inputs -no_clocks]

@@ -57,6 +57,24 @@ foreach net [$block getNets] {
 }
 puts $out [format "nets %d routed %d" $nets $routed]
 
+# Smallest clock latency at the flops of the routed tree, over both corners
+set latency_text [sta::with_output_to_variable latency_report {
+  report_clock_latency -clock [get_clocks i_clk]
+}]
+set smallest ""
+foreach line [split $latency_report "\n"] {
+  if {[regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency$} $line -> low high]} {
+    if {$smallest eq "" || $low < $smallest} {
+      set smallest $low
+    }
+  }
+}
+if {$smallest eq ""} {
+  puts $out "clock_latency unknown"
+} else {
+  puts $out [format "clock_latency %.1f" $smallest]
+}
+
 # Worst setup and hold slack per corner
 foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -corner $corner -max]

@@ -16,7 +16,9 @@ FIGURE_LINES = {
     "macro_area": re.compile(r"^macro_area (\d+\.\d)$"),
     "utilization": re.compile(r"^utilization (\d+\.\d)$"),
     "nets": re.compile(r"^nets (\d+) routed (\d+)$"),
+    "clock_latency": re.compile(r"^clock_latency (-?\d+\.\d)$"),
 }
+IO_LATENCY = re.compile(r"^io_latency (-?\d+\.\d)$")
 CORNER_LINE = re.compile(r"^corner (\S+) setup (-?\d+\.\d) hold (-?\d+\.\d)$")
 
 # The router's violation report: one header per violation and its details
@@ -61,6 +63,14 @@ def read_figures(path, corners):
     if missing:
         raise ReportError(f"{path.name}: missing {', '.join(missing)}")
     return figures, slack
+
+
+def read_io_latency(path):
+    lines = read_lines(path)
+    match = IO_LATENCY.match(lines[0]) if len(lines) == 1 else None
+    if not match:
+        raise ReportError(f"{path.name}: expected one line 'io_latency <ps>'")
+    return float(match.group(1))
 
 
 def read_drc(path):
@@ -120,6 +130,7 @@ def main():
         drc = read_drc(reports / "5_route_drc.rpt")
         drc_log = read_route_log(logs / "5_2_route.log")
         finish = read_finish(reports / "6_finish.rpt")
+        io_latency = read_io_latency(reports / "4_rl_io_latency.rpt")
     except ReportError as error:
         print(f"pnr_report: {error}", file=sys.stderr)
         return 2
@@ -134,6 +145,7 @@ def main():
                   file=sys.stderr)
             return 2
 
+    clock_latency = float(figures["clock_latency"][0])
     nets, routed = (int(value) for value in figures["nets"])
     width, height = figures["die"]
     rows = [
@@ -147,6 +159,7 @@ def main():
         ("Utilization (%)", figures["utilization"][0]),
         ("Signal nets routed", f"{routed:,} of {nets:,}"),
         ("Router DRC violations", str(drc)),
+        ("Input clock latency (ps)", f"{io_latency:.1f} of {clock_latency:.1f} in the routed tree"),
     ]
     for corner in corners:
         rows.append((f"Worst setup slack {corner} (ps)", f"{slack[corner][0]:+.1f}"))
@@ -160,6 +173,8 @@ def main():
         misses.append(f"{nets - routed} nets without wires")
     if drc:
         misses.append(f"{drc} router DRC violations")
+    if io_latency > clock_latency:
+        misses.append(f"inputs given {io_latency} ps of clock latency, the routed tree has {clock_latency} ps")
     for corner in corners:
         if slack[corner][0] < 0:
             misses.append(f"negative setup slack at {corner}")
@@ -168,7 +183,7 @@ def main():
     if misses:
         print("pnr_report: " + ", ".join(misses), file=sys.stderr)
         return 1
-    print("  Every net routed, no DRC violation, no negative slack")
+    print("  Every net routed, no DRC violation, no negative slack, input latency within the tree's")
     return 0
 
 

@@ -1,0 +1,41 @@
+# Clock tree latency on the inputs, then the timing repair that the flow's
+# clock tree step would run (make pnr sets SKIP_CTS_REPAIR_TIMING)
+
+# A block's inputs come from flops on the same clock tree as its own, so an
+# input changes a tree latency after the ideal edge at the earliest. Port
+# delays count from the ideal edge, and without the latency the hold repair
+# would buffer every input bit for all of it. We take three quarters of the
+# smallest latency at the block's flops over both corners, because routing
+# still changes it. syn/pnr_report.py checks it against the routed tree.
+set latency_text [sta::with_output_to_variable latency_report {
+  report_clock_latency -clock [get_clocks i_clk]
+}]
+set smallest ""
+foreach line [split $latency_report "\n"] {
+  if {[regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency$} $line -> low high]} {
+    if {$smallest eq "" || $low < $smallest} {
+      set smallest $low
+    }
+  }
+}
+if {$smallest eq ""} {
+  error "pnr_cts: no clock latency in the report"
+}
+set io_latency [expr {floor(0.75 * $smallest)}]
+set period [get_property [get_clocks i_clk] period]
+set in_min [expr {0.05 * $period + $io_latency}]
+set_input_delay -min $in_min -clock i_clk [all_inputs -no_clocks]
+
+set out [open $::env(REPORTS_DIR)/4_rl_io_latency.rpt w]
+puts $out [format "io_latency %.1f" $io_latency]
+close $out
+puts [format "Inputs change %.1f ps after the edge at the earliest (tree latency %.1f ps)" $in_min $smallest]
+
+repair_timing_helper
+
+set result [catch { detailed_placement } msg]
+if { $result != 0 } {
+  save_progress 4_1_error
+  error "Detailed placement failed in CTS: $msg"
+}
+check_placement -verbose
