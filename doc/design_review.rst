@@ -51,10 +51,15 @@ Findings on the first plan
        fence completions.
      - target miss
      - The per-warp counters count stores and atomics only. Loads order a
-       release by crossbar grant. Fence completions have fixed priority at the
-       CU port.
+       release by crossbar grant. Fence completions go first at the CU port.
+       Because fixed priority let back-to-back fence answers of several warps
+       starve crossbar and line buffer beats, the slot now gives way for one
+       cycle after it has won against a waiting beat. A lone fence still
+       answers in three cycles, one that follows another warp's answer in
+       four.
      - ``test_dr04_fence_latency_with_pending_load``,
-       ``test_target_fence_latency``
+       ``test_target_fence_latency``, ``test_response_fairness`` (L1 unit
+       suite)
    * - 5
      - An atomic forwarded from a stale held sector and lost an acknowledged
        store, and the line hazard made same-sector atomics replay (about 0.17

@@ -8,7 +8,7 @@ semantics) with the decisions recorded in the protocol models document
 (Decisions for the specification). Loads, stores and atomics with a relaxed
 semantic pass straight through to the pipeline in the same cycle. Fences never
 enter the pipeline: the engine keeps them in a per-warp table and answers them
-on the fixed-priority response slot. Stores and atomics with a release part are
+on the response slot of the CU port. Stores and atomics with a release part are
 parked in a per-warp slot and sent into the pipeline later, while younger
 requests of their warp go ahead.
 
@@ -215,23 +215,39 @@ slot once its conditions hold.
 Every condition above also needs the warp to have no request left in the
 pipeline, so that its last loads are recorded. All of them stay true once
 they hold, because the warp issues nothing while its fence waits. At most one
-fence answers a cycle, and the slot never refuses it. The table picks round
-robin: it answers the first ready warp above the warp it answered last, and
+fence is picked a cycle, into the answer register that feeds the slot. The
+table picks round robin: it answers the first ready warp above the warp it answered last, and
 wraps to the first ready warp when there is none. A ready fence therefore
 waits for at most one answer of every other warp, one cycle each, however
 often the other warps release. For example, with fences of warps 0, 1 and 7
 ready and warp 1 answered last, warp 7 answers next, then warp 0, then warp 1.
 Both halves of the pick are priority encoders that work side by side, so the
 pick adds a masking gate and a multiplexer to the fixed-priority encoder it
-replaced, and no cycle. The checker's error beats share the slot and wait
-while a fence answer is in it.
+replaced, and no cycle.
+
+The CU port can refuse the slot (``i_slot_ready`` low) for one cycle after
+the slot won against a waiting response beat, so that fence answers cannot
+starve crossbar and line buffer beats (L1 tile note, Response port). The
+answer register then holds its answer, and no new fence is picked until the
+slot takes it. The checker's error beats share the slot. An error beat waits
+while a fence answer is in the register, and once that answer leaves, no new
+fence is picked in the same cycle, so the error beat goes next. Fence answers
+and error beats therefore take turns as well. Every signal that gates the
+pick (the slot's ready, the error beat's valid and the answer register's
+valid) is a register, so the gate adds one AND to the pick and no cycle.
 
 The fence latency target counts from the cycle the last older acknowledgment
 is on the CU port. The counter is zero one cycle later, the fence is picked
 in that cycle and registered, it takes the port in the next cycle, and the CU
 sees the answer in the cycle after that, three cycles after the
-acknowledgment. A fence whose older load is still queued in front of a busy
-bank waits for that load's grant, as the load-buffering rule requires.
+acknowledgment. The slot is refused only in the cycle after it has sent
+another answer, so a fence alone in the slot still takes three cycles
+whatever response beats wait. When another warp's answer went just before
+it while a beat waited, its answer is refused once and the CU sees it four
+cycles after the acknowledgment. Each further answer ahead of it costs two
+cycles while beats wait, instead of one. A fence whose older load is still
+queued in front of a busy bank waits for that load's grant, as the
+load-buffering rule requires.
 
 Parked releases
 ---------------
@@ -291,7 +307,9 @@ Generation advance
 System-scope acquires of the tile run one advance at a time. ``o_sys_acq_req``
 rises for one acquire and stays high until ``i_sys_acq_done`` is seen, and
 done may come in the cycle of the request. A held response beat is served
-before a waiting fence, because it stalls every response of the tile. Among
+before a waiting fence, because it stalls every response of the tile, but not
+right after another held beat while a fence waits. Back-to-back system-scope
+load-acquires therefore let a waiting fence have every other advance. Among
 waiting fences the advance goes round robin, as the fence answers do. Until
 the system-scope unit exists the top answers every request at once.
 
@@ -341,9 +359,10 @@ Ports
    * - ``i_err_rsp_*``, ``o_err_rsp_ready``
      - In, out
      - Error beats of the checker
-   * - ``o_slot_*``
-     - Out
-     - Fixed-priority response slot
+   * - ``o_slot_*``, ``i_slot_ready``
+     - Out, in
+     - Response slot of the CU port, and its ready, which is low at most one
+       cycle at a time
    * - ``o_flash``
      - Out
      - Clear every L1 valid bit and make every pending MSHR stale
@@ -416,6 +435,14 @@ granted, and that no far acquire fence completes before those loads.
      - Store-release of the highest warp, ready at its older store's
        acknowledgment while seven lower warps keep parking two-beat
        store-releases
+   * - ``test_response_fairness``
+     - Crossbar data of a device load, hit data from the line buffer and the
+       error beat of a malformed request of the highest warp, each while seven
+       lower warps keep a fence answer ready in every cycle
+   * - ``test_system_fence_fairness``
+     - System acquire fence of the highest warp waiting for the generation
+       advance while seven lower warps issue system-scope load-acquires back
+       to back
    * - ``test_random`` (L1 tests)
      - Fences, load-acquires, acquire atomics and releases mixed with the L1
        traffic
@@ -436,3 +463,18 @@ newly parked release). With the lowest warp first both waited until the
 lower warps had stopped, 244 and 781 cycles, at both sizes. With the
 round-robin picks they measured 6 and 4 cycles (``make unit-l1`` and
 ``make unit-l1-layout``).
+
+``test_response_fairness`` bounds the wait of a response beat at the CU port
+in the same setting. With the slot refused once after each win, a crossbar
+or line buffer beat must be on the CU port within two cycles of first being
+offered, and the error beat within three cycles of its request (two, plus
+one fence answer ahead of it). With the slot never refused, the data beats
+waited 256 and 261 cycles, until the rivals had stopped, and the error beat
+4 cycles (``make unit-l1`` only). With the turns they measured 2, 2 and 3
+cycles. In ``test_system_fence_fairness`` the fence may see at most three
+advances start between its acceptance and its answer: the one in progress,
+one for a held beat and its own. With held beats always first, 63 advances
+went ahead of it until the rivals had stopped (``make unit-l1`` only), and
+with the turns 2. The turns gave the same figures in ``make unit-l1`` and
+``make unit-l1-layout``, and ``test_fence_fairness`` saw its load's data 7
+cycles after the grant instead of 245.

@@ -1394,9 +1394,11 @@ then complete too early. The proved properties are:
 The environment gives requests as the checker does (known opcodes, scopes and
 semantics, atomics in one sector, a two-half store's second beat in the cycle
 after its first, every beat held until taken). A warp stays silent while its
-fence or acquire is outstanding, acknowledgments come only for stores in
-flight, the generation advance is done only while requested, and a held
-response beat is not taken. The pipeline's ready is at most one cycle late
+fence or acquire is outstanding (also while its answer waits in the slot),
+acknowledgments come only for stores in flight, the generation advance is
+done only while requested, and a held response beat is not taken. The CU
+port refuses the slot only in the cycle after it took a slot beat, as
+``rl_l1_rsp`` does, and a fence completes when the slot takes its answer. The pipeline's ready is at most one cycle late
 (``STALL`` 1), and the pipeline takes no store while 255 of its warp and
 epoch are in flight. Once a fence may go, no further P1, park register or
 load event of its warp appears, because the warp is blocked. Load events,
@@ -1422,7 +1424,10 @@ three warps (``RL_FORMAL_FAIR``) under the same environment and counts, for
 every warp, how often another warp is served while it waits: while its fence
 is ready, while its parked access is ready, and while its fence waits for the
 generation advance. PDR proves that none of these counts reaches three, so
-every other warp is served at most once ahead of a waiting warp. At three
+every other warp is served at most once ahead of a waiting warp. It also
+counts the advances for held response beats that start while a fence waits
+for the advance, and proves that there are at most three, one ahead of each
+fence advance including the fence's own. At three
 warps the parking register file is past the flop limit of ``rl_ram_1r1w``, so
 the task reads a model of the register-file macro with the eight rows it
 uses, which asserts that no other row is addressed. With the fixed-priority
@@ -1661,9 +1666,7 @@ sources or the back-to-back delivery of a store's two beats. The write-through
 proof does not look at W data, strobes, the lookup port or the error event.
 The scope engine's bound is shown to depth 32 only and for two warps. Its
 fairness is proved at three warps as a count of the warps served ahead of a
-waiting one, not as a number of cycles, and it does not cover the held
-response beat of a system-scope acquire, which goes before a fence waiting
-for the generation advance. That at most 108 stores of one warp are in
+waiting one, not as a number of cycles. That at most 108 stores of one warp are in
 flight is a count of the block's queues and entries, not a proof, and it is
 checked in simulation by ``a_count_overflow`` and
 ``test_system_one_warp_stores_held``. The response port is proved at a

@@ -53,6 +53,7 @@ module rl_fv_scope
     input logic                 i_ack_older,
     input logic                 i_err_rsp_valid,
     input cu_rsp_t              i_err_rsp,
+    input logic                 i_slot_ready,
     input logic                 i_sys_acq_done,
     input logic                 i_clear_take
 );
@@ -111,6 +112,7 @@ module rl_fv_scope
       .i_err_rsp      (i_err_rsp),
       .o_slot_valid   (slot_valid),
       .o_slot_rsp     (slot_rsp),
+      .i_slot_ready   (i_slot_ready),
       .o_flash        (flash),
       .o_clear_valid  (clear_valid),
       .i_clear_take   (i_clear_take),
@@ -182,7 +184,8 @@ module rl_fv_scope
     for (int unsigned warp = 0; warp < N_WARP; warp++) begin
       done[warp] = pend_r[warp]
                    && (pend_fence_r[warp]
-                       ? (slot_valid && !slot_rsp.err && (slot_rsp.warp == WARP_W'(warp)))
+                       ? (slot_valid && i_slot_ready && !slot_rsp.err
+                          && (slot_rsp.warp == WARP_W'(warp)))
                        : (sent && out_release && (out_req.hdr.warp == WARP_W'(warp))));
       go[warp] = pend_r[warp] && !pend_sys_r[warp] && (older_total[warp] == '0)
                  && (pend_fence_r[warp]
@@ -316,10 +319,13 @@ module rl_fv_scope
     end
   end
 
-  // The CU issues nothing for a warp whose fence or acquire is outstanding
+  // The CU issues nothing for a warp whose fence or acquire is outstanding,
+  // also while the fence's answer waits in the slot
   always_comb begin
     if (check) begin
       assume (!i_req_valid || !u_scope.fence_valid_r[warp_idx(i_req.hdr.warp)]);
+      assume (!i_req_valid || !u_scope.fence_rsp_valid_r
+              || (u_scope.fence_rsp_r.warp != i_req.hdr.warp));
       assume (!i_req_valid || !u_scope.acq_valid_r[warp_idx(i_req.hdr.warp)]);
     end
   end
@@ -361,13 +367,25 @@ module rl_fv_scope
     end
   end
 
-  // Rest of the tile: error beats carry err, a held beat is not taken, an
-  // advance is done only while requested, a clear pass is taken only while
-  // offered, and a fence that may go sees no more pipeline traffic of its
-  // warp, which is blocked
+  // Rest of the tile: error beats carry err, the CU port refuses the slot
+  // only in the cycle after it took a slot beat and then never twice in a
+  // row, a held beat is not taken, an advance is done only while requested,
+  // a clear pass is taken only while offered, and a fence that may go sees no
+  // more pipeline traffic of its warp, which is blocked
+  logic slot_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_taken_r <= 1'b0;
+    end else begin
+      slot_taken_r <= slot_valid && i_slot_ready;
+    end
+  end
+
   always_comb begin
     if (check) begin
       assume (!i_err_rsp_valid || i_err_rsp.err);
+      assume (i_slot_ready || slot_taken_r);
       assume (!(beat_hold && i_beat_take));
       assume (!i_sys_acq_done || sys_acq_req);
       assume (!i_clear_take || clear_valid);
@@ -408,16 +426,23 @@ module rl_fv_scope
 
   // Fairness of the three picks: while a warp's fence is ready, its parked
   // access is ready or its fence waits for the generation advance, every other
-  // warp is served at most once before it
+  // warp is served at most once before it. A fence that waits for the advance
+  // also lets at most one advance for a held beat go before each fence
+  // advance, its own included.
   localparam int unsigned PASS_W = $clog2(N_WARP + 1);
+  localparam int unsigned BEAT_PASS_W = $clog2(N_WARP + 2);
 
-  logic              sys_start;
-  logic [PASS_W-1:0] fence_passed_r[N_WARP];
-  logic [PASS_W-1:0] park_passed_r [N_WARP];
-  logic [PASS_W-1:0] sys_passed_r  [N_WARP];
+  logic                   sys_start;
+  logic                   sys_beat_start;
+  logic [     PASS_W-1:0] fence_passed_r[N_WARP];
+  logic [     PASS_W-1:0] park_passed_r [N_WARP];
+  logic [     PASS_W-1:0] sys_passed_r  [N_WARP];
+  logic [BEAT_PASS_W-1:0] beat_passed_r [N_WARP];
 
-  // An advance for a fence starts from the idle state, encoded as zero
-  assign sys_start = (u_scope.sys_state_r == '0) && !u_scope.beat_sys && (u_scope.sys_want != '0);
+  // An advance starts from the idle state, encoded as zero
+  assign sys_start = (u_scope.sys_state_r == '0) && !u_scope.sys_beat_turn
+                     && (u_scope.sys_want != '0);
+  assign sys_beat_start = (u_scope.sys_state_r == '0) && u_scope.sys_beat_turn;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned warp = 0; warp < N_WARP; warp++) begin
@@ -439,6 +464,12 @@ module rl_fv_scope
       end else if (sys_start && (sys_passed_r[warp] != '1)) begin
         sys_passed_r[warp] <= sys_passed_r[warp] + 1'b1;
       end
+      if (!i_rst_n || !u_scope.sys_want[warp]
+          || (sys_start && (32'(u_scope.sys_pick) == warp))) begin
+        beat_passed_r[warp] <= '0;
+      end else if (sys_beat_start && (beat_passed_r[warp] != '1)) begin
+        beat_passed_r[warp] <= beat_passed_r[warp] + 1'b1;
+      end
     end
   end
 
@@ -448,6 +479,7 @@ module rl_fv_scope
         assert (32'(fence_passed_r[warp]) < N_WARP);
         assert (32'(park_passed_r[warp]) < N_WARP);
         assert (32'(sys_passed_r[warp]) < N_WARP);
+        assert (32'(beat_passed_r[warp]) <= N_WARP);
       end
     end
   end

@@ -50,6 +50,7 @@ module rl_l1
   logic                    req_epoch;
   logic                    slot_valid;
   cu_rsp_t                 slot_rsp;
+  logic                    slot_ready;
   logic                    flash_inval;
   logic                    clear_valid;
   logic                    clear_take;
@@ -135,6 +136,7 @@ module rl_l1
       .i_err_rsp      (err_rsp),
       .o_slot_valid   (slot_valid),
       .o_slot_rsp     (slot_rsp),
+      .i_slot_ready   (slot_ready),
       .o_flash        (flash_inval),
       .o_clear_valid  (clear_valid),
       .i_clear_take   (clear_take),
@@ -160,6 +162,7 @@ module rl_l1
       .i_clear_sectors (clear_sectors),
       .i_slot_rsp_valid(slot_valid),
       .i_slot_rsp      (slot_rsp),
+      .o_slot_rsp_ready(slot_ready),
       .o_cu_rsp_valid  (o_cu_rsp_valid),
       .o_cu_rsp        (o_cu_rsp),
       .o_cu_rsp_ack    (cu_rsp_ack),

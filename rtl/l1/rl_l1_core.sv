@@ -23,9 +23,10 @@ module rl_l1_core
     input  logic [ LADDR_W-1:0] i_clear_laddr,
     input  logic [N_SECTOR-1:0] i_clear_sectors,
 
-    // Fixed-priority response slot
-    input logic    i_slot_rsp_valid,
-    input cu_rsp_t i_slot_rsp,
+    // Response slot of the scope engine
+    input  logic    i_slot_rsp_valid,
+    input  cu_rsp_t i_slot_rsp,
+    output logic    o_slot_rsp_ready,
 
     output logic    o_cu_rsp_valid,
     output cu_rsp_t o_cu_rsp,
@@ -373,6 +374,7 @@ module rl_l1_core
       .i_rst_n       (i_rst_n),
       .i_slot_valid  (i_slot_rsp_valid),
       .i_slot        (i_slot_rsp),
+      .o_slot_ready  (o_slot_rsp_ready),
       .i_xrsp_valid  (xrsp_rsp_valid),
       .i_xrsp        (xrsp_rsp),
       .i_xrsp_ack    (xrsp_rsp_ack),

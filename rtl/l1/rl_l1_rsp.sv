@@ -1,7 +1,8 @@
-// CU response port of an L1 tile. The fixed-priority slot (fence completions
-// and refused requests) always wins, then crossbar beats, then the line buffer
-// that holds hit and replay data. The line buffer head takes the port ahead of
-// crossbar beats once it has waited AGE_LIMIT cycles, so it cannot starve.
+// CU response port of an L1 tile. The slot (fence completions and refused
+// requests) wins, then crossbar beats, then the line buffer that holds hit and
+// replay data. The slot gives way for one cycle after it has won against a
+// waiting beat, so neither side can starve the other. The line buffer head
+// takes the port ahead of crossbar beats once it has waited AGE_LIMIT cycles.
 // A line with an error in any requested sector leaves as one error beat.
 module rl_l1_rsp
   import rl_pkg::*;
@@ -13,9 +14,10 @@ module rl_l1_rsp
     input logic i_clk,
     input logic i_rst_n,
 
-    // Fixed-priority slot, never refused
-    input logic    i_slot_valid,
-    input cu_rsp_t i_slot,
+    // Slot, held until taken
+    input  logic    i_slot_valid,
+    input  cu_rsp_t i_slot,
+    output logic    o_slot_ready,
 
     // Crossbar beats, held back by the scope engine during an advance
     input  logic    i_xrsp_valid,
@@ -44,12 +46,12 @@ module rl_l1_rsp
   localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
 
   // Line buffer, split by field
-  logic    [  WARP_W-1:0] warp_r       [DEPTH];
-  logic    [   TAG_W-1:0] tag_r        [DEPTH];
-  logic    [N_SECTOR-1:0] sectors_r    [DEPTH];
-  logic    [N_SECTOR-1:0] err_r        [DEPTH];
-  logic    [  BEAT_W-1:0] data_low_r   [DEPTH];
-  logic    [  BEAT_W-1:0] data_high_r  [DEPTH];
+  logic    [  WARP_W-1:0] warp_r         [DEPTH];
+  logic    [   TAG_W-1:0] tag_r          [DEPTH];
+  logic    [N_SECTOR-1:0] sectors_r      [DEPTH];
+  logic    [N_SECTOR-1:0] err_r          [DEPTH];
+  logic    [  BEAT_W-1:0] data_low_r     [DEPTH];
+  logic    [  BEAT_W-1:0] data_high_r    [DEPTH];
   logic    [   PTR_W-1:0] wr_ptr_r;
   logic    [   PTR_W-1:0] rd_ptr_r;
   logic    [   CNT_W-1:0] count_r;
@@ -69,6 +71,8 @@ module rl_l1_rsp
   logic                   grant_xrsp;
   logic                   grant_line;
   logic                   pop;
+  logic                   beat_waits;
+  logic                   beat_refused_r;
 
   logic                   xrsp_ready;
   logic                   rsp_valid_r;
@@ -91,29 +95,34 @@ module rl_l1_rsp
     head_rsp.data = head_half ? data_high_r[rd_ptr_r] : data_low_r[rd_ptr_r];
   end
 
-  // Port arbitration
+  // Port arbitration. A beat refused in the last cycle is still waiting,
+  // because only a grant removes it, so the slot's ready is a register.
   always_comb begin
     aged       = (wait_r == AGE_W'(AGE_LIMIT));
     xrsp_ready = i_xrsp_valid && !i_xrsp_hold;
-    grant_slot = i_slot_valid;
-    grant_line = !i_slot_valid && line_valid && (aged || !xrsp_ready);
-    grant_xrsp = !i_slot_valid && xrsp_ready && !(line_valid && aged);
+    beat_waits = xrsp_ready || line_valid;
+    grant_slot = i_slot_valid && !beat_refused_r;
+    grant_line = !grant_slot && line_valid && (aged || !xrsp_ready);
+    grant_xrsp = !grant_slot && xrsp_ready && !(line_valid && aged);
     pop        = grant_line && head_last;
   end
 
-  assign o_xrsp_take = grant_xrsp;
+  assign o_slot_ready = !beat_refused_r;
+  assign o_xrsp_take  = grant_xrsp;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
-      count_r  <= '0;
+      count_r <= '0;
       second_r <= 1'b0;
-      wait_r   <= '0;
+      wait_r <= '0;
+      beat_refused_r <= 1'b0;
     end else begin
+      beat_refused_r <= grant_slot && beat_waits;
       wr_ptr_r <= i_push ? wr_ptr_r + 1'b1 : wr_ptr_r;
       rd_ptr_r <= pop ? rd_ptr_r + 1'b1 : rd_ptr_r;
-      count_r  <= count_r + CNT_W'(i_push) - CNT_W'(pop);
+      count_r <= count_r + CNT_W'(i_push) - CNT_W'(pop);
       if (pop) begin
         second_r <= 1'b0;
       end else if (grant_line) begin
@@ -185,6 +194,22 @@ module rl_l1_rsp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_slot_valid || xrsp_ready || line_valid) |-> (grant_slot || grant_xrsp || grant_line))
   else $error("rl_l1_rsp: port idle while a source waits");
+
+  // Slot handshake
+  a_refused_beat_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_refused_r |-> beat_waits)
+  else $error("rl_l1_rsp: refused beat gone before its turn");
+
+  a_slot_one_refusal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_slot_ready |=> o_slot_ready)
+  else $error("rl_l1_rsp: slot refused twice in a row");
+
+  a_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slot_valid && !o_slot_ready |=> i_slot_valid && $stable(
+      i_slot
+  ))
+  else $error("rl_l1_rsp: slot beat changed before it was taken");
 `endif
 
 endmodule

@@ -2,8 +2,8 @@
 // pipeline. Every warp counts its outstanding stores and atomics in two epochs,
 // and a release flips the epoch and waits for the old one to drain and for
 // the warp's older loads to be granted by their banks. Fences wait in a
-// per-warp table and answer on the fixed-priority slot, store-releases wait
-// in a parking slot while younger requests flow, and acquires clear the L1.
+// per-warp table and answer on the response slot, store-releases wait in a
+// parking slot while younger requests flow, and acquires clear the L1.
 module rl_scope
   import rl_pkg::*;
 #(
@@ -54,12 +54,13 @@ module rl_scope
     input logic              i_cu_rsp_ack,
     input logic              i_cu_rsp_epoch,
 
-    // Fixed-priority slot shared with the checker's error beats
+    // Response slot shared with the checker's error beats
     input  logic    i_err_rsp_valid,
     output logic    o_err_rsp_ready,
     input  cu_rsp_t i_err_rsp,
     output logic    o_slot_valid,
     output cu_rsp_t o_slot_rsp,
+    input  logic    i_slot_ready,
 
     output logic o_flash,
 
@@ -160,6 +161,7 @@ module rl_scope
   logic    [        N_WARP-1:0]            fence_go;
   logic    [        N_WARP-1:0]            fence_ready;
   logic    [        N_WARP-1:0]            sys_want;
+  logic                                    fence_load;
   logic                                    fence_fire;
   logic    [        WARP_W-1:0]            fence_pick;
   logic    [        N_WARP-1:0]            fence_after_r;
@@ -191,6 +193,7 @@ module rl_scope
   logic    [        WARP_W-1:0]            sys_pick;
   logic    [        N_WARP-1:0]            sys_after_r;
   logic                                    sys_done;
+  logic                                    sys_beat_turn;
 
   // Release wait
   stamp_t                                  now_r;
@@ -406,7 +409,7 @@ module rl_scope
       sys_want[warp] = fence_go[warp] && fence_acq_r[warp] == ACQ_SYSTEM && !fence_sys_done_r[warp];
       fence_ready[warp] = fence_go[warp] && (fence_acq_r[warp] != ACQ_SYSTEM || fence_sys_done_r[warp]);
     end
-    fence_fire = (fence_ready != '0);
+    fence_fire = (fence_ready != '0) && fence_load;
     fence_pick = next_of(fence_ready, fence_after_r);
   end
 
@@ -439,14 +442,28 @@ module rl_scope
     end
   end
 
-  // Fence response, one a cycle, never refused by the slot
+  // Fence response, held until the slot takes it. A new answer is picked
+  // only into a free or departing register, and not while an error beat has
+  // waited behind the departing answer, so the two alternate. Every input of
+  // this gate is a register, which keeps it off the depth of the pick.
+  always_comb begin
+    if (fence_rsp_valid_r) begin
+      fence_load = i_slot_ready && !i_err_rsp_valid;
+    end else begin
+      fence_load = i_slot_ready || !i_err_rsp_valid;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fence_rsp_valid_r <= 1'b0;
       fence_flash_r     <= 1'b0;
-    end else begin
-      fence_rsp_valid_r <= fence_fire;
-      fence_flash_r     <= fence_fire && fence_acq_r[warp_idx(fence_pick)] == ACQ_DEVICE;
+    end else if (fence_fire) begin
+      fence_rsp_valid_r <= 1'b1;
+      fence_flash_r     <= fence_acq_r[warp_idx(fence_pick)] == ACQ_DEVICE;
+    end else if (i_slot_ready) begin
+      fence_rsp_valid_r <= 1'b0;
+      fence_flash_r     <= 1'b0;
     end
   end
 
@@ -463,7 +480,7 @@ module rl_scope
 
   assign o_slot_valid    = fence_rsp_valid_r || i_err_rsp_valid;
   assign o_slot_rsp      = fence_rsp_valid_r ? fence_rsp_r : i_err_rsp;
-  assign o_err_rsp_ready = !fence_rsp_valid_r;
+  assign o_err_rsp_ready = !fence_rsp_valid_r && i_slot_ready;
 
   // Acquire accesses: the last response beat clears the L1 as it is taken
   // for the CU port, after the generation advance at system scope
@@ -503,9 +520,11 @@ module rl_scope
   end
 
   // Generation advance. A held response beat goes first, because it stalls
-  // every response of the tile while it waits.
+  // every response of the tile while it waits, but not twice in a row while
+  // a fence waits, so back-to-back load-acquires cannot hold the fence off.
   assign sys_done = (sys_state_r == SYS_WAIT) && i_sys_acq_done;
   assign sys_pick = next_of(sys_want, sys_after_r);
+  assign sys_beat_turn = beat_sys && (!sys_for_rsp_r || (sys_want == '0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -516,7 +535,7 @@ module rl_scope
     end else begin
       case (sys_state_r)
         SYS_IDLE: begin
-          if (beat_sys) begin
+          if (sys_beat_turn) begin
             sys_state_r   <= SYS_WAIT;
             sys_for_rsp_r <= 1'b1;
             sys_warp_r    <= i_beat_warp;
@@ -543,7 +562,8 @@ module rl_scope
   end
 
   assign o_sys_acq_req = (sys_state_r == SYS_WAIT);
-  assign o_flash = (fence_rsp_valid_r && fence_flash_r) || sys_done || (beat_done && !beat_sys);
+  assign o_flash = (fence_rsp_valid_r && fence_flash_r && i_slot_ready) || sys_done
+                || (beat_done && !beat_sys);
 
   // A parked release is a refresh point of the sectors it writes, but it
   // clears them itself only when it issues. Its clear pass goes through P1
@@ -613,7 +633,8 @@ module rl_scope
   count_t dec_before;
   logic fence_slot_free;
 
-  assign in_warp_busy = fence_valid_r[in_row] || acq_valid_r[in_row];
+  assign in_warp_busy = fence_valid_r[in_row] || acq_valid_r[in_row]
+                     || (fence_rsp_valid_r && fence_rsp_r.warp == i_req.hdr.warp);
   assign flip_into_zero = count_zero[in_row][!epoch_r[in_row]];
   assign inc_before = count_r[inc_warp][inc_epoch];
   assign dec_before = count_r[i_cu_rsp_warp][i_cu_rsp_epoch];
@@ -664,6 +685,19 @@ module rl_scope
   a_held_not_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_hold |-> !i_beat_take)
   else $error("rl_scope: held response beat taken");
+
+  // Slot handshake
+  a_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_slot_valid && !i_slot_ready |=> o_slot_valid && $stable(
+      o_slot_rsp
+  ))
+  else $error("rl_scope: slot beat changed before it was taken");
+
+  a_fence_answer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fence_rsp_valid_r && !i_slot_ready |-> !fence_fire)
+  else $error("rl_scope: fence picked over an answer the slot has not taken");
 
   // A release completes only once every older store and atomic of its warp
   // is acknowledged: a fence answers, and a parked access issues, only with

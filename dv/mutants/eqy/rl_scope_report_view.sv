@@ -49,6 +49,7 @@ module rl_scope_report_view
     input  cu_rsp_t i_err_rsp,
     output logic    o_slot_valid,
     output cu_rsp_t o_slot_rsp,
+    input  logic    i_slot_ready,
 
     output logic o_flash,
 
@@ -107,6 +108,7 @@ module rl_scope_report_view
       .i_err_rsp      (i_err_rsp),
       .o_slot_valid   (o_slot_valid),
       .o_slot_rsp     (o_slot_rsp),
+      .i_slot_ready   (i_slot_ready),
       .o_flash        (o_flash),
       .o_clear_valid  (o_clear_valid),
       .i_clear_take   (i_clear_take),

@@ -76,7 +76,16 @@ module tb_l1
     output logic              o_hold_busy,
     output logic              o_flash,
     output logic              o_park_done,
-    output logic [WARP_W-1:0] o_park_warp
+    output logic [WARP_W-1:0] o_park_warp,
+
+    output logic              o_xrsp_offer,
+    output logic [WARP_W-1:0] o_xrsp_offer_warp,
+    output logic [ TAG_W-1:0] o_xrsp_offer_tag,
+    output logic              o_xrsp_offer_half,
+    output logic              o_line_offer,
+    output logic [WARP_W-1:0] o_line_offer_warp,
+    output logic [ TAG_W-1:0] o_line_offer_tag,
+    output logic              o_line_offer_half
 );
 
   cu_req_t  req;
@@ -150,6 +159,16 @@ module tb_l1
   assign o_flash        = flash_r;
   assign o_park_done    = u_l1.u_scope.park_done;
   assign o_park_warp    = u_l1.u_scope.park_req.hdr.warp;
+
+  // Response beats offered to the CU port by the crossbar and the line buffer
+  assign o_xrsp_offer      = u_l1.u_core.u_rsp.xrsp_ready;
+  assign o_xrsp_offer_warp = u_l1.u_core.xrsp_rsp.warp;
+  assign o_xrsp_offer_tag  = u_l1.u_core.xrsp_rsp.tag;
+  assign o_xrsp_offer_half = u_l1.u_core.xrsp_rsp.half;
+  assign o_line_offer      = u_l1.u_core.u_rsp.line_valid;
+  assign o_line_offer_warp = u_l1.u_core.u_rsp.head_rsp.warp;
+  assign o_line_offer_tag  = u_l1.u_core.u_rsp.head_rsp.tag;
+  assign o_line_offer_half = u_l1.u_core.u_rsp.head_rsp.half;
 
   assign o_cu_rsp_warp  = rsp.warp;
   assign o_cu_rsp_tag   = rsp.tag;

@@ -192,6 +192,10 @@ class Env:
         self.flash_cycles = []
         self.release_wait_max = 0
         self.park_issues = []
+        # Response beats offered to the CU port: first cycle seen, and the
+        # wait of each one that left, as (source, warp, tag, half, offered, left)
+        self.offers = {}
+        self.port_waits = []
 
     # Stimulus
     def free_key(self, warp=None):
@@ -277,6 +281,7 @@ class Env:
         dut = self.dut
         self.cycle += 1
         self.monitor_rsp()
+        self.monitor_offers()
         self.monitor_err()
         self.monitor_scope()
         self.drive_cu()
@@ -418,6 +423,10 @@ class Env:
         self.responses += 1
         key = (int(dut.o_cu_rsp_warp.value), int(dut.o_cu_rsp_tag.value))
         half = int(dut.o_cu_rsp_half.value)
+        for source in ("xrsp", "line"):
+            offered = self.offers.pop((source, *key, half), None)
+            if offered is not None:
+                self.port_waits.append((source, *key, half, offered, self.cycle))
         err = int(dut.o_cu_rsp_err.value)
         last = int(dut.o_cu_rsp_last.value)
         data = int(dut.o_cu_rsp_data.value)
@@ -458,6 +467,15 @@ class Env:
                 if (data & mask) != (expected & mask):
                     self.errors.append(f"cycle {self.cycle}: key {key} load data mismatch "
                                        f"half {half} sectors {sectors:#x}")
+
+    def monitor_offers(self):
+        dut = self.dut
+        for source in ("xrsp", "line"):
+            if int(getattr(dut, f"o_{source}_offer").value):
+                beat = (source, int(getattr(dut, f"o_{source}_offer_warp").value),
+                        int(getattr(dut, f"o_{source}_offer_tag").value),
+                        int(getattr(dut, f"o_{source}_offer_half").value))
+                self.offers.setdefault(beat, self.cycle)
 
     def finish(self, key):
         warp = key[0]

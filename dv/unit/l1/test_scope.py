@@ -8,7 +8,7 @@ requests of its warp when it completes.
 import cocotb
 
 from test_l1 import (N_WARP, OP_LOAD, SCOPE_DEVICE, SCOPE_SYSTEM, SCOPE_WG, SEM_ACQ_REL,
-                     SEM_ACQUIRE, SEM_RELEASE, bank_of, fills_for, start)
+                     SEM_ACQUIRE, SEM_RELEASE, Request, bank_of, fills_for, start)
 
 FENCE_TARGET = 4
 
@@ -339,7 +339,7 @@ async def test_fence_fairness(dut):
     later = sum(1 for rival in rivals if rival.done > fence.done)
     dut._log.info("grant to answer of warp %d: %d cycles with %d rivals, bound %d, "
                   "%d rival fences answered after it", high, wait, RIVALS, bound, later)
-    # Fence answers outrank crossbar responses, so the load's data waits for the rivals
+    # The load's data takes turns with the rivals' answers at the CU port
     dut._log.info("grant to data of the older load: %d cycles, last rival answered %d cycles "
                   "after the grant", load.done - load.taken, max(rival.done for rival in rivals) - load.taken)
     assert wait <= bound, f"fence of warp {high} answered {wait} cycles after its grant"
@@ -380,3 +380,103 @@ async def test_park_fairness(dut):
                   "%d rival releases sent after it", high, wait, RIVALS, bound, later)
     assert wait <= bound, f"store-release of warp {high} issued {wait} cycles after its acknowledgment"
     assert later > 0, "the rivals stopped before the store-release issued"
+
+
+# A response beat may lose one cycle to the slot, then it takes the port and
+# is on the CU port a cycle later
+RSP_BOUND = 2
+# A malformed request is answered two cycles after it is accepted, and its
+# error beat may wait for one fence answer ahead of it in the slot
+ERR_BOUND = 3
+
+
+def rival_fences(env):
+    return [env.fence(SEM_RELEASE, SCOPE_WG, key=key(env, warp))
+            for _ in range(RIVAL_ROUNDS) for warp in range(RIVALS)]
+
+
+@cocotb.test()
+async def test_response_fairness(dut):
+    """Crossbar data of a device load, hit data from the line buffer and the error
+    beat of a malformed request of the highest warp, each while seven lower warps
+    keep a fence answer in the slot in every cycle. Each response beat must leave
+    within RSP_BOUND cycles of being first offered to the CU port, and the error
+    beat within ERR_BOUND cycles of its request."""
+    env = await start(dut, latency=(4, 4), gap_prob=0.0, take_prob=1.0)
+    high = N_WARP - 1
+    device_line = lines_in_bank(0, 1)[0]
+    hit_line = lines_in_bank(1, 1, base=0x5000)[0]
+    env.load(hit_line, 0b1111, key=key(env, high))
+    await env.run()
+
+    def leave(req, source):
+        waits = [(left - offered, half) for kind, warp, tag, half, offered, left in env.port_waits
+                 if kind == source and (warp, tag) == (req.warp, req.tag)]
+        assert len(waits) == 2, f"{source} beats of {req.warp}/{req.tag} not seen: {waits}"
+        return waits
+
+    results = {}
+    problems = []
+    for source in ("xrsp", "line", "err"):
+        rivals = rival_fences(env)
+        await env.run(cycles=20, until_idle=False)
+        # The highest warp's request goes to the head of the CU queue, ahead of
+        # the rivals' next fences
+        if source == "err":
+            warp, tag = key(env, high)
+            bad = Request(warp, tag, OP_LOAD, hit_line, 0b0000, kind="malformed")
+            env.cu_queue.appendleft(bad)
+            await env.run(until=lambda: bad.accepted is not None and (warp, tag) not in env.expect,
+                          limit=2000)
+            results[source] = [(env.cycle - bad.accepted, 0)]
+            finished = env.cycle
+        else:
+            line, scope = (device_line, SCOPE_DEVICE) if source == "xrsp" else (hit_line, SCOPE_WG)
+            load = env.load(line, 0b1111, scope=scope, key=key(env, high))
+            env.cu_queue.appendleft(env.cu_queue.pop())
+            await env.run(until=lambda: load.done is not None, limit=2000)
+            results[source] = leave(load, source)
+            finished = load.done
+        later = sum(1 for rival in rivals if rival.done is None or rival.done > finished)
+        dut._log.info("%s: cycles from offer (or request) to the CU port %s, %d rival fences "
+                      "answered after it", source, results[source], later)
+        if later == 0:
+            problems.append(f"{source}: the rivals stopped before the response left")
+        await env.run()
+    assert len(fills_for(env, hit_line)) == 1, "the hit line was fetched again"
+
+    for source, bound in (("xrsp", RSP_BOUND), ("line", RSP_BOUND), ("err", ERR_BOUND)):
+        worst = max(wait for wait, _ in results[source])
+        if worst > bound:
+            problems.append(f"{source} response waited {worst} cycles, bound {bound}")
+    assert not problems, "; ".join(problems)
+
+
+@cocotb.test()
+async def test_system_fence_fairness(dut):
+    """A system acquire fence of the highest warp waits for the generation advance
+    while seven lower warps issue system-scope load-acquires back to back, so a
+    held response beat waits for an advance at almost every moment. The fence
+    must get its advance after at most the advance in progress and one advance
+    for a held beat, so at most three advances start between its acceptance
+    and its answer."""
+    env = await start(dut, latency=(4, 4), gap_prob=0.0, take_prob=1.0, sys_delay=4)
+    high = N_WARP - 1
+    rounds = 10
+    bound = 3
+    rivals = [env.load(rival_lines(warp)[index % 2], 0b0001, scope=SCOPE_SYSTEM,
+                       sem=SEM_ACQUIRE, key=key(env, warp))
+              for index in range(rounds) for warp in range(RIVALS)]
+    await env.run(cycles=60, until_idle=False)
+    fence = env.fence(SEM_ACQUIRE, SCOPE_SYSTEM, key=key(env, high))
+    env.cu_queue.appendleft(env.cu_queue.pop())
+    await env.run()
+
+    started = [cycle for cycle, what in env.sys_events
+               if what == "req" and fence.accepted < cycle <= fence.done]
+    later = sum(1 for rival in rivals if rival.done > fence.done)
+    dut._log.info("advances started between the acceptance and the answer of the fence of "
+                  "warp %d: %d, bound %d, %d rival load-acquires answered after it",
+                  high, len(started), bound, later)
+    assert later > 0, "the rivals stopped before the fence was answered"
+    assert len(started) <= bound, f"{len(started)} advances went ahead of the fence"

@@ -178,19 +178,17 @@ Synthesis figures are before placement, with no wire delay.
   only to depth 32 (`make formal`, `scope_bound`), at two warps, and leaves
   out system-scope acq_rel fences. It has no concurrent assertion in
   `rl_scope`, because it depends on the harness's environment.
-- Fence answers have fixed priority over crossbar responses at the CU port.
-  While fences of enough warps answer in every cycle, no response beat of the
-  tile leaves. In `test_fence_fairness` of the L1 unit suite (`make unit-l1`
-  and `make unit-l1-layout`), where seven warps release back to back, a
-  device load's data waited 245 cycles until they stopped. Nothing bounds
-  that wait.
-- A held response beat of a system-scope acquire goes before a fence waiting
-  for the generation advance, so back-to-back system-scope load-acquires can
-  hold such a fence off. No test or proof bounds that wait.
 - The round-robin picks of fences, parked releases and generation advances in
-  the scope engine have not been synthesized. The tile's synthesis figures
-  above are from before them, and the added gates on the fence pick, which
-  sits on the tile's worst path, have not been timed.
+  the scope engine, and the turns of fence answers and response beats at the
+  CU port, have not been synthesized. The tile's synthesis figures above are
+  from before them, and the added gates on the fence pick, which sits on the
+  tile's worst path, have not been timed.
+- A fence answer can be refused for one cycle at the CU port while response
+  beats wait. A release fence alone in the slot still answers three cycles
+  after its last older acknowledgment, but one whose answer follows another
+  warp's takes four, and each further answer ahead of it adds two cycles
+  instead of one (Scope engine, Fences). `test_target_fence_latency` still
+  measures 3 cycles.
 - That a warp has at most 108 stores and atomics counted and unacknowledged
   (255 fit a counter) is a count of the queues and entries that can hold them
   (Scope engine, Store acknowledgments and epochs), not a proof. The closest
