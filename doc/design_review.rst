@@ -54,9 +54,9 @@ Findings on the first plan
        release by crossbar grant. Fence completions go first at the CU port.
        Because fixed priority let back-to-back fence answers of several warps
        starve crossbar and line buffer beats, the slot now gives way for one
-       cycle after it has won against a waiting beat. A lone fence still
-       answers in three cycles, one that follows another warp's answer in
-       four.
+       cycle after it has won twice in a row against a waiting beat. A fence
+       answers within four cycles unless another warp's answer is picked
+       ahead of it.
      - ``test_dr04_fence_latency_with_pending_load``,
        ``test_target_fence_latency``, ``test_response_fairness`` (L1 unit
        suite)

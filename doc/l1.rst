@@ -179,8 +179,9 @@ The CU port has three sources: the slot (fence completions of the scope
 engine and error beats of the checker), crossbar beats, and the line buffer
 with hit and replay data. The slot goes first, then crossbar beats, then the
 line buffer, whose head takes the port ahead of crossbar beats after it has
-waited 8 cycles. The slot gives way for one cycle after it has won against a
-waiting beat, so the two take turns when both always have something to send.
+waited 8 cycles. The slot gives way for one cycle after it has won twice in
+a row against a waiting beat, so when both always have something to send,
+the slot gets two cycles of every three and the beats the third.
 A line buffer entry holds up to four sectors and is sent as one or two beats,
 half 0 first. ``o_cu_rsp`` is registered, and beside it the port marks a store
 or atomic response as an acknowledgment with its epoch for the scope engine's
@@ -188,17 +189,21 @@ counters. The engine can hold the last beat of a system-scope acquire in the
 response register while the generation advance runs.
 
 The slot's ready (``o_slot_ready`` of ``rl_l1_rsp``) is a register: it is low
-in the cycle after the slot won while a crossbar or line buffer beat waited,
-and high otherwise. A refused beat leaves only on a grant, so it is still
-there when the slot gives way, and the slot is never refused twice in a row.
-The scope engine holds its answer until the slot takes it. For example, with
-seven warps keeping a fence answer ready in every cycle and a device load's
-data arriving, the data is refused once and leaves in the next cycle, then
-the next fence answer goes. When only the slot competes with it, a beat is
-therefore on the CU port at most two cycles after it was first offered, while
-fence answers come every other cycle (``test_response_fairness``, ``make
+in the cycle after the slot won twice in a row while a crossbar or line
+buffer beat waited, and high otherwise. A refused beat leaves only on a
+grant, so it is still there when the slot gives way, and the slot is never
+refused twice in a row. The scope engine holds its answer until the slot
+takes it. For example, with seven warps keeping a fence answer ready in every
+cycle and a device load's data arriving, the data is refused twice and
+leaves in the next cycle, then the next two fence answers go. When only the
+slot competes with it, a beat is therefore on the CU port at most three
+cycles after it was first offered (``test_response_fairness``, ``make
 unit-l1``). A line buffer head that also competes with crossbar beats waits
-in addition for its age limit.
+in addition for its age limit. We let the slot win twice rather than once
+because a store acknowledgment is itself a crossbar beat: the slot cannot be
+refused in the two cycles after it, which keeps a fence that answers right
+behind another warp's answer within the four-cycle target (Scope engine
+note, Fences).
 
 Requests that meet on one line
 ------------------------------

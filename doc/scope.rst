@@ -226,8 +226,9 @@ pick adds a masking gate and a multiplexer to the fixed-priority encoder it
 replaced, and no cycle.
 
 The CU port can refuse the slot (``i_slot_ready`` low) for one cycle after
-the slot won against a waiting response beat, so that fence answers cannot
-starve crossbar and line buffer beats (L1 tile note, Response port). The
+the slot won twice in a row against a waiting response beat, so that fence
+answers cannot starve crossbar and line buffer beats (L1 tile note, Response
+port). The
 answer register then holds its answer, and no new fence is picked until the
 slot takes it. The checker's error beats share the slot. An error beat waits
 while a fence answer is in the register, and once that answer leaves, no new
@@ -240,14 +241,16 @@ The fence latency target counts from the cycle the last older acknowledgment
 is on the CU port. The counter is zero one cycle later, the fence is picked
 in that cycle and registered, it takes the port in the next cycle, and the CU
 sees the answer in the cycle after that, three cycles after the
-acknowledgment. The slot is refused only in the cycle after it has sent
-another answer, so a fence alone in the slot still takes three cycles
-whatever response beats wait. When another warp's answer went just before
-it while a beat waited, its answer is refused once and the CU sees it four
-cycles after the acknowledgment. Each further answer ahead of it costs two
-cycles while beats wait, instead of one. A fence whose older load is still
-queued in front of a busy bank waits for that load's grant, as the
-load-buffering rule requires.
+acknowledgment. The acknowledgment took the port itself, so the slot cannot
+be refused in the cycle of the pick, and an answer held in the register then
+leaves and makes room. The fence's own answer is refused only when the slot
+sent answers in both cycles before it while a beat waited, and then the CU
+sees it four cycles after the acknowledgment. Each answer of another warp
+picked ahead of it adds a cycle as before, and a refusal can add one more.
+With the slot refused after a single win, a fence behind two answers took
+five cycles in ``test_target_fence_latency``, which is why the port waits
+for two. A fence whose older load is still queued in front of a busy bank
+waits for that load's grant, as the load-buffering rule requires.
 
 Parked releases
 ---------------
@@ -361,8 +364,8 @@ Ports
      - Error beats of the checker
    * - ``o_slot_*``, ``i_slot_ready``
      - Out, in
-     - Response slot of the CU port, and its ready, which is low at most one
-       cycle at a time
+     - Response slot of the CU port, and its ready, which is low for one
+       cycle after two slot beats in a row
    * - ``o_flash``
      - Out
      - Clear every L1 valid bit and make every pending MSHR stale
@@ -465,16 +468,16 @@ round-robin picks they measured 6 and 4 cycles (``make unit-l1`` and
 ``make unit-l1-layout``).
 
 ``test_response_fairness`` bounds the wait of a response beat at the CU port
-in the same setting. With the slot refused once after each win, a crossbar
-or line buffer beat must be on the CU port within two cycles of first being
-offered, and the error beat within three cycles of its request (two, plus
-one fence answer ahead of it). With the slot never refused, the data beats
-waited 256 and 261 cycles, until the rivals had stopped, and the error beat
-4 cycles (``make unit-l1`` only). With the turns they measured 2, 2 and 3
-cycles. In ``test_system_fence_fairness`` the fence may see at most three
+in the same setting. With the slot refused after two wins in a row, a
+crossbar or line buffer beat must be on the CU port within three cycles of
+first being offered, and the error beat within three cycles of its request
+(two, plus one fence answer ahead of it). With the slot never refused, the
+data beats waited 256 and 261 cycles, until the rivals had stopped, and the
+error beat 4 cycles (``make unit-l1`` only). With the turns they measured 3,
+3 and 3 cycles. In ``test_system_fence_fairness`` the fence may see at most three
 advances start between its acceptance and its answer: the one in progress,
 one for a held beat and its own. With held beats always first, 63 advances
 went ahead of it until the rivals had stopped (``make unit-l1`` only), and
 with the turns 2. The turns gave the same figures in ``make unit-l1`` and
-``make unit-l1-layout``, and ``test_fence_fairness`` saw its load's data 7
+``make unit-l1-layout``, and ``test_fence_fairness`` saw its load's data 8
 cycles after the grant instead of 245.

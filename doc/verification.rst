@@ -1397,8 +1397,9 @@ after its first, every beat held until taken). A warp stays silent while its
 fence or acquire is outstanding (also while its answer waits in the slot),
 acknowledgments come only for stores in flight, the generation advance is
 done only while requested, and a held response beat is not taken. The CU
-port refuses the slot only in the cycle after it took a slot beat, as
-``rl_l1_rsp`` does, and a fence completes when the slot takes its answer. The pipeline's ready is at most one cycle late
+port refuses the slot only after it took slot beats in the two cycles
+before, as ``rl_l1_rsp`` does, and a fence completes when the slot takes its
+answer. The pipeline's ready is at most one cycle late
 (``STALL`` 1), and the pipeline takes no store while 255 of its warp and
 epoch are in flight. Once a fence may go, no further P1, park register or
 load event of its warp appears, because the warp is blocked. Load events,

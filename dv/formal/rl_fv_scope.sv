@@ -368,24 +368,23 @@ module rl_fv_scope
   end
 
   // Rest of the tile: error beats carry err, the CU port refuses the slot
-  // only in the cycle after it took a slot beat and then never twice in a
-  // row, a held beat is not taken, an advance is done only while requested,
+  // only after it took slot beats in the two cycles before, a held beat is not taken, an advance is done only while requested,
   // a clear pass is taken only while offered, and a fence that may go sees no
   // more pipeline traffic of its warp, which is blocked
-  logic slot_taken_r;
+  logic [1:0] slot_taken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_taken_r <= 1'b0;
+      slot_taken_r <= '0;
     end else begin
-      slot_taken_r <= slot_valid && i_slot_ready;
+      slot_taken_r <= {slot_taken_r[0], slot_valid && i_slot_ready};
     end
   end
 
   always_comb begin
     if (check) begin
       assume (!i_err_rsp_valid || i_err_rsp.err);
-      assume (i_slot_ready || slot_taken_r);
+      assume (i_slot_ready || (slot_taken_r == 2'b11));
       assume (!(beat_hold && i_beat_take));
       assume (!i_sys_acq_done || sys_acq_req);
       assume (!i_clear_take || clear_valid);

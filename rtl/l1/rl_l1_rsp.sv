@@ -1,7 +1,9 @@
 // CU response port of an L1 tile. The slot (fence completions and refused
 // requests) wins, then crossbar beats, then the line buffer that holds hit and
-// replay data. The slot gives way for one cycle after it has won against a
-// waiting beat, so neither side can starve the other. The line buffer head
+// replay data. The slot gives way for one cycle after it has won twice in a
+// row against a waiting beat, so neither side can starve the other. Two wins
+// rather than one keep a fence answer within its latency target behind an
+// answer that went just before it. The line buffer head
 // takes the port ahead of crossbar beats once it has waited AGE_LIMIT cycles.
 // A line with an error in any requested sector leaves as one error beat.
 module rl_l1_rsp
@@ -9,6 +11,7 @@ module rl_l1_rsp
 #(
     parameter  int unsigned DEPTH     = 4,
     parameter  int unsigned AGE_LIMIT = 8,
+    parameter  int unsigned SLOT_WINS = 2,
     localparam int unsigned CNT_W     = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
@@ -44,14 +47,15 @@ module rl_l1_rsp
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
+  localparam int unsigned WINS_W = $clog2(SLOT_WINS + 1);
 
   // Line buffer, split by field
-  logic    [  WARP_W-1:0] warp_r         [DEPTH];
-  logic    [   TAG_W-1:0] tag_r          [DEPTH];
-  logic    [N_SECTOR-1:0] sectors_r      [DEPTH];
-  logic    [N_SECTOR-1:0] err_r          [DEPTH];
-  logic    [  BEAT_W-1:0] data_low_r     [DEPTH];
-  logic    [  BEAT_W-1:0] data_high_r    [DEPTH];
+  logic    [  WARP_W-1:0] warp_r       [DEPTH];
+  logic    [   TAG_W-1:0] tag_r        [DEPTH];
+  logic    [N_SECTOR-1:0] sectors_r    [DEPTH];
+  logic    [N_SECTOR-1:0] err_r        [DEPTH];
+  logic    [  BEAT_W-1:0] data_low_r   [DEPTH];
+  logic    [  BEAT_W-1:0] data_high_r  [DEPTH];
   logic    [   PTR_W-1:0] wr_ptr_r;
   logic    [   PTR_W-1:0] rd_ptr_r;
   logic    [   CNT_W-1:0] count_r;
@@ -72,7 +76,8 @@ module rl_l1_rsp
   logic                   grant_line;
   logic                   pop;
   logic                   beat_waits;
-  logic                   beat_refused_r;
+  logic    [  WINS_W-1:0] slot_wins_r;
+  logic                   slot_ready;
 
   logic                   xrsp_ready;
   logic                   rsp_valid_r;
@@ -97,32 +102,43 @@ module rl_l1_rsp
 
   // Port arbitration. A beat refused in the last cycle is still waiting,
   // because only a grant removes it, so the slot's ready is a register.
+  assign slot_ready = (slot_wins_r != WINS_W'(SLOT_WINS));
+
   always_comb begin
     aged       = (wait_r == AGE_W'(AGE_LIMIT));
     xrsp_ready = i_xrsp_valid && !i_xrsp_hold;
     beat_waits = xrsp_ready || line_valid;
-    grant_slot = i_slot_valid && !beat_refused_r;
+    grant_slot = i_slot_valid && slot_ready;
     grant_line = !grant_slot && line_valid && (aged || !xrsp_ready);
     grant_xrsp = !grant_slot && xrsp_ready && !(line_valid && aged);
     pop        = grant_line && head_last;
   end
 
-  assign o_slot_ready = !beat_refused_r;
+  assign o_slot_ready = slot_ready;
   assign o_xrsp_take  = grant_xrsp;
+
+  // Slot wins in a row against a waiting beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_wins_r <= '0;
+    end else if (grant_slot && beat_waits) begin
+      slot_wins_r <= slot_wins_r + 1'b1;
+    end else begin
+      slot_wins_r <= '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
-      count_r <= '0;
+      count_r  <= '0;
       second_r <= 1'b0;
-      wait_r <= '0;
-      beat_refused_r <= 1'b0;
+      wait_r   <= '0;
     end else begin
-      beat_refused_r <= grant_slot && beat_waits;
       wr_ptr_r <= i_push ? wr_ptr_r + 1'b1 : wr_ptr_r;
       rd_ptr_r <= pop ? rd_ptr_r + 1'b1 : rd_ptr_r;
-      count_r <= count_r + CNT_W'(i_push) - CNT_W'(pop);
+      count_r  <= count_r + CNT_W'(i_push) - CNT_W'(pop);
       if (pop) begin
         second_r <= 1'b0;
       end else if (grant_line) begin
@@ -197,7 +213,7 @@ module rl_l1_rsp
 
   // Slot handshake
   a_refused_beat_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_refused_r |-> beat_waits)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !slot_ready |-> beat_waits)
   else $error("rl_l1_rsp: refused beat gone before its turn");
 
   a_slot_one_refusal :

@@ -382,9 +382,9 @@ async def test_park_fairness(dut):
     assert later > 0, "the rivals stopped before the store-release issued"
 
 
-# A response beat may lose one cycle to the slot, then it takes the port and
+# A response beat may lose two cycles to the slot, then it takes the port and
 # is on the CU port a cycle later
-RSP_BOUND = 2
+RSP_BOUND = 3
 # A malformed request is answered two cycles after it is accepted, and its
 # error beat may wait for one fence answer ahead of it in the slot
 ERR_BOUND = 3

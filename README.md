@@ -113,7 +113,7 @@ in Verilator.
 | --- | --- | --- | --- |
 | L2 hit bandwidth, four-sector bypass loads to resident lines, 20,000 cycles | at least 80% of 256 B/cycle | 90.8% | `make test` (`test_target_hit_bandwidth`) |
 | Miss streaming, 1 MiB read, 200-cycle memory, worse DRAM port data-busy | at least 85% | 100% | `make test` (`test_dr11_streaming_misses`) |
-| Fence latency, last older store acknowledgment to release-fence response, ports 86% busy | at most 4 cycles | 3 cycles | `make test` (`test_target_fence_latency`) |
+| Fence latency, last older store acknowledgment to release-fence response, ports 86% busy | at most 4 cycles | 4 cycles | `make test` (`test_target_fence_latency`) |
 | Hot-address FP32 atomic adds from four ports to one address | at least 0.9 atomics/cycle | 1.000 | `make test` (`test_target_hot_atomics`) |
 | Atomic ALU alone, worst setup slack at the slow corner (loop) | 3.125 ns clock | +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
 | Whole top with the system-scope unit and the MSHR fixes, before the L1 clear pass, the L2 MSHR split and the shared AXI multiplexer: cells, macros, worst setup slack | 3.125 ns clock | 2,004,946, 268, +635 ps (tile scope engine, no failing endpoint) | `make synth` |
@@ -183,12 +183,12 @@ Synthesis figures are before placement, with no wire delay.
   CU port, have not been synthesized. The tile's synthesis figures above are
   from before them, and the added gates on the fence pick, which sits on the
   tile's worst path, have not been timed.
-- A fence answer can be refused for one cycle at the CU port while response
-  beats wait. A release fence alone in the slot still answers three cycles
-  after its last older acknowledgment, but one whose answer follows another
-  warp's takes four, and each further answer ahead of it adds two cycles
-  instead of one (Scope engine, Fences). `test_target_fence_latency` still
-  measures 3 cycles.
+- A fence answer is refused for one cycle at the CU port after two slot
+  beats in a row while response beats wait, so that fences cannot starve
+  them. A release fence now answers three or four cycles after its last
+  older acknowledgment (`test_target_fence_latency`: 4 in 26 of 3,833
+  trials, the rest 3, where it was 3 in every trial before), and one whose
+  pick follows another warp's can take five (Scope engine, Fences).
 - That a warp has at most 108 stores and atomics counted and unacknowledged
   (255 fit a counter) is a count of the queues and entries that can hold them
   (Scope engine, Store acknowledgments and epochs), not a proof. The closest
