@@ -216,9 +216,9 @@ Every condition above also needs the warp to have no request left in the
 pipeline, so that its last loads are recorded. All of them stay true once
 they hold, because the warp issues nothing while its fence waits. At most one
 fence is picked a cycle, into the answer register that feeds the slot. The
-table picks round robin: it answers the first ready warp above the warp it answered last, and
-wraps to the first ready warp when there is none. A ready fence therefore
-waits for at most one answer of every other warp, one cycle each, however
+table picks round robin: it answers the first ready warp above the warp it
+answered last, and wraps to the first ready warp when there is none. A ready
+fence therefore waits for at most one answer of every other warp, however
 often the other warps release. For example, with fences of warps 0, 1 and 7
 ready and warp 1 answered last, warp 7 answers next, then warp 0, then warp 1.
 Both halves of the pick are priority encoders that work side by side, so the
@@ -228,14 +228,14 @@ replaced, and no cycle.
 The CU port can refuse the slot (``i_slot_ready`` low) for one cycle after
 the slot won twice in a row against a waiting response beat, so that fence
 answers cannot starve crossbar and line buffer beats (L1 tile note, Response
-port). The
-answer register then holds its answer, and no new fence is picked until the
-slot takes it. The checker's error beats share the slot. An error beat waits
-while a fence answer is in the register, and once that answer leaves, no new
-fence is picked in the same cycle, so the error beat goes next. Fence answers
-and error beats therefore take turns as well. Every signal that gates the
-pick (the slot's ready, the error beat's valid and the answer register's
-valid) is a register, so the gate adds one AND to the pick and no cycle.
+port). The answer register then holds its answer, and no new fence is picked
+until the slot takes it. The checker's error beats share the slot. An error
+beat waits while a fence answer is in the register, and once that answer
+leaves, no new fence is picked in the same cycle, so the error beat goes
+next. Fence answers and error beats therefore take turns as well. Every
+signal that gates the pick (the slot's ready, the error beat's valid and the
+answer register's valid) is a register, so the gate adds one AND to the pick
+and no cycle.
 
 The fence latency target counts from the cycle the last older acknowledgment
 is on the CU port. The counter is zero one cycle later, the fence is picked
