@@ -1,21 +1,26 @@
-// CU response port of an L1 tile. The fixed-priority slot (fence completions
-// and refused requests) always wins, then crossbar beats, then the line buffer
-// that holds hit and replay data. The line buffer head takes the port ahead of
-// crossbar beats once it has waited AGE_LIMIT cycles, so it cannot starve.
+// CU response port of an L1 tile. The slot (fence completions and refused
+// requests) wins, then crossbar beats, then the line buffer that holds hit and
+// replay data. The slot gives way for one cycle after it has won twice in a
+// row against a waiting beat, so neither side can starve the other. Two wins
+// rather than one keep a fence answer within its latency target behind an
+// answer that went just before it. The line buffer head
+// takes the port ahead of crossbar beats once it has waited AGE_LIMIT cycles.
 // A line with an error in any requested sector leaves as one error beat.
 module rl_l1_rsp
   import rl_pkg::*;
 #(
     parameter  int unsigned DEPTH     = 4,
     parameter  int unsigned AGE_LIMIT = 8,
+    parameter  int unsigned SLOT_WINS = 2,
     localparam int unsigned CNT_W     = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Fixed-priority slot, never refused
-    input logic    i_slot_valid,
-    input cu_rsp_t i_slot,
+    // Slot, held until taken
+    input  logic    i_slot_valid,
+    input  cu_rsp_t i_slot,
+    output logic    o_slot_ready,
 
     // Crossbar beats, held back by the scope engine during an advance
     input  logic    i_xrsp_valid,
@@ -42,6 +47,7 @@ module rl_l1_rsp
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
+  localparam int unsigned WINS_W = $clog2(SLOT_WINS + 1);
 
   // Line buffer, split by field
   logic    [  WARP_W-1:0] warp_r       [DEPTH];
@@ -69,6 +75,9 @@ module rl_l1_rsp
   logic                   grant_xrsp;
   logic                   grant_line;
   logic                   pop;
+  logic                   beat_waits;
+  logic    [  WINS_W-1:0] slot_wins_r;
+  logic                   slot_ready;
 
   logic                   xrsp_ready;
   logic                   rsp_valid_r;
@@ -91,17 +100,33 @@ module rl_l1_rsp
     head_rsp.data = head_half ? data_high_r[rd_ptr_r] : data_low_r[rd_ptr_r];
   end
 
-  // Port arbitration
+  // Port arbitration. A beat refused in the last cycle is still waiting,
+  // because only a grant removes it, so the slot's ready is a register.
+  assign slot_ready = (slot_wins_r != WINS_W'(SLOT_WINS));
+
   always_comb begin
     aged       = (wait_r == AGE_W'(AGE_LIMIT));
     xrsp_ready = i_xrsp_valid && !i_xrsp_hold;
-    grant_slot = i_slot_valid;
-    grant_line = !i_slot_valid && line_valid && (aged || !xrsp_ready);
-    grant_xrsp = !i_slot_valid && xrsp_ready && !(line_valid && aged);
+    beat_waits = xrsp_ready || line_valid;
+    grant_slot = i_slot_valid && slot_ready;
+    grant_line = !grant_slot && line_valid && (aged || !xrsp_ready);
+    grant_xrsp = !grant_slot && xrsp_ready && !(line_valid && aged);
     pop        = grant_line && head_last;
   end
 
-  assign o_xrsp_take = grant_xrsp;
+  assign o_slot_ready = slot_ready;
+  assign o_xrsp_take  = grant_xrsp;
+
+  // Slot wins in a row against a waiting beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_wins_r <= '0;
+    end else if (grant_slot && beat_waits) begin
+      slot_wins_r <= slot_wins_r + 1'b1;
+    end else begin
+      slot_wins_r <= '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -185,6 +210,22 @@ module rl_l1_rsp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_slot_valid || xrsp_ready || line_valid) |-> (grant_slot || grant_xrsp || grant_line))
   else $error("rl_l1_rsp: port idle while a source waits");
+
+  // Slot handshake
+  a_refused_beat_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !slot_ready |-> beat_waits)
+  else $error("rl_l1_rsp: refused beat gone before its turn");
+
+  a_slot_one_refusal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_slot_ready |=> o_slot_ready)
+  else $error("rl_l1_rsp: slot refused twice in a row");
+
+  a_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slot_valid && !o_slot_ready |=> i_slot_valid && $stable(
+      i_slot
+  ))
+  else $error("rl_l1_rsp: slot beat changed before it was taken");
 `endif
 
 endmodule
