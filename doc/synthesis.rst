@@ -108,8 +108,10 @@ names ``i_clk`` and ``i_rst_n`` and finds the other ports itself.
      - The neighbor launches from a flop and keeps 30 % of the cycle for its
        clock-to-Q, wiring and a level of logic
    * - Input delay, min
-     - 5 % (156.25 ps)
-     - Earliest change is the neighbor's clock-to-Q plus a short wire
+     - 5 % (156.25 ps), from the clock tree on plus the tree latency
+     - Earliest change is the neighbor's clock-to-Q plus a short wire, and in
+       layout also the latency of the clock tree that the neighbor's flop
+       shares with the block
    * - Output delay, max
      - 30 % (937.5 ps)
      - The neighbor captures at a flop after the same 30 % of its own, which
@@ -120,6 +122,24 @@ names ``i_clk`` and ``i_rst_n`` and finds the other ports itself.
 
 Delays apply to every data port. The clock port gets none, and the reset port
 gets them only in layout.
+
+In layout the clock is propagated, so a block's flops capture a tree latency
+after the ideal edge from which the port delays count. A neighbor's flop hangs
+off the same tree and launches that much later as well. Without that latency
+on the inputs, the hold repair after the clock tree would buffer every input
+bit for all of it. In ``rl_scope`` it stopped at its buffer limit with 843
+endpoints of up to -61 ps left, and in ``rl_l2_mshr`` with 4,123 endpoints
+of up to -137 ps. ``make pnr`` therefore runs the clock tree step's timing
+repair itself (``SKIP_CTS_REPAIR_TIMING`` and the flow's ``POST_CTS_TCL``
+hook, ``syn/pnr_cts.tcl``). Before the repair it adds three quarters of the
+smallest clock latency at the block's flops, over both corners, to the
+earliest change of every input. The quarter left is room for routing, which
+still changes the tree, and ``syn/pnr_report.py`` fails a block whose routed
+tree has a smaller latency than its inputs were given. In ``rl_l2_mshr`` the
+quarter was not enough (see Layout runs). For example,
+``rl_l2_mshr`` has a smallest latency of 199.0 ps after the clock tree, so its
+inputs change 305.2 ps after the edge at the earliest. Setup checks and the
+outputs are unchanged.
 
 There is one timing exception, and it applies before placement only.
 ``i_rst_n`` is a false path in synthesis, because the reset reaches every
@@ -178,12 +198,15 @@ fail the run.
 Layout
 ------
 
-``make pnr`` takes one L2 bank and then one L1 tile through the rest of the
-stock ORFS flow: floorplan with automatic macro placement, placement, clock
-tree, global and detailed routing, and the flow's final report, which times
-the design at both corners with parasitics extracted by OpenRCX. It reads the
-same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth`` and runs
-outside CI. No GDS is written.
+``make pnr`` lays out one L2 bank and one L1 tile block by block, at the
+reduced sizes described below. Each block goes through the rest of the stock
+ORFS flow on its own: floorplan with automatic macro placement, placement,
+clock tree, global and detailed routing, and the flow's final report, which
+times the block at both corners with parasitics extracted by OpenRCX. Every
+block reads the same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make
+synth``. The target runs outside CI, tries every block even after one has
+failed, and fails at the end if any block failed its flow or its figures. No
+GDS is written.
 
 .. list-table::
    :header-rows: 1
@@ -192,28 +215,29 @@ outside CI. No GDS is written.
      - Default
      - Meaning
    * - ``PNR_DESIGN``
-     - ``rl_l2_bank rl_l1``
-     - Units laid out, one after the other
+     - The blocks of the bank, then those of the tile (see Blocks)
+     - Modules laid out, one after the other
    * - ``PNR_BUILD``
      - ``$(BUILD)/pnr``
-     - Work folder, with one subfolder per unit
+     - Work folder, with one subfolder per block
    * - ``PNR_CORES``
      - 2
      - Threads given to the flow
 
-The layout settings of ``syn/config.mk`` are few. The core is sized for 40 %
-utilization of cells and macros together (``CORE_UTILIZATION``), placement
-aims at the platform's density of 0.60, and macros keep a 2 µm halo.
-``RL_RESET_TIMED`` switches the reset from a false path to a timed input (see
-Constraints), and ``POST_FINAL_REPORT_TCL`` adds ``syn/pnr_figures.tcl`` to the
-final report step.
+A single block is laid out by naming it, for example ``make pnr
+PNR_DESIGN=rl_l2_wt``. The layout settings of ``syn/config.mk`` are few. The
+core is sized for 40 % utilization of cells and macros together
+(``CORE_UTILIZATION``), placement aims at the platform's density of 0.60, and
+macros keep a 2 µm halo. ``RL_RESET_TIMED`` switches the reset from a false
+path to a timed input (see Constraints), and ``POST_FINAL_REPORT_TCL`` adds
+``syn/pnr_figures.tcl`` to the final report step.
 
 Layout sizes
 ~~~~~~~~~~~~
 
 A full tile is 145,560 cells after synthesis and a full bank 217,479, while
 routing about 60,000 ASAP7 cells already takes about 18 GB on a 24 GiB machine.
-``make pnr`` therefore builds both units with ``RL_LAYOUT`` defined, which
+``make pnr`` therefore builds every block with ``RL_LAYOUT`` defined, which
 selects the layout size set of ``rl_pkg``. A size set changes counts only, and
 every width and index derived from a count follows it. Every structure,
 pipeline stage, macro kind and datapath width stays, so the paths that set the
@@ -327,10 +351,10 @@ depend on any count.
      - Worst setup slack (ps)
      - Cells in structures without a count
    * - ``rl_l1``
-     - 85,302
+     - 86,068
      - 16
-     - +806.1
-     - 64,647: request checker, P1 and fill stages, response line buffer,
+     - +797.7
+     - 65,138: request checker, P0 to P2, fill stage, response line buffer,
        crossbar request queue
    * - ``rl_l2_bank``
      - 147,980
@@ -338,15 +362,120 @@ depend on any count.
      - +745.8
      - 58,091: P0 to P5 stages with the data stage and atomic ALU, input FIFO
 
-In the tile, counts reach only the MSHR file (8,328 cells) and the scope
-engine (12,321). In the bank they reach the MSHR file with its entry table,
+In the tile, counts reach only the MSHR file (7,536 cells) and the scope
+engine (12,600). In the bank they reach the MSHR file with its entry table,
 read side, fill storage and write-back buffer (33,892), the replay queue
 (8,099) and the write-through unit (16,300). The input's four payload lines
 (31,087 cells) stay at the product's count. Even with every count at its
 ``RL_FORMAL`` value the tile would stay above 70,000 cells and the bank above
-90,000. The tile's figures are from the tile before the L2 MSHR file was
-split, which does not change the tile, and the bank's are from the synthesis
-step of the bank's layout run, with the settings of ``make pnr``.
+90,000. The tile's figures are from the tile with the clear pass of parked
+releases, and the bank's are from the synthesis step of the first layout run
+of the whole bank, with the settings of ``make pnr``.
+
+Blocks
+~~~~~~
+
+Even at these sizes a tile is about 86,000 cells after synthesis and a bank
+about 148,000, and about 30,000 cells route in an hour. A layout of the
+whole bank at these sizes was tried first and had reached global placement
+after 25 minutes when it was stopped. ``make pnr`` therefore lays out the kept
+modules of each unit as blocks of their own, none above 40,000 cells. A block
+is the module as the unit instantiates it. Every block here takes its
+parameters from ``rl_pkg`` or has the defaults that its unit passes, so the
+flow needs no parameter of its own. The cell counts below are those of each
+block inside its unit, from the synthesis of the unit at the layout sizes
+above. The bank's blocks are those of bank 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Block
+     - Contents
+     - Cells in the unit
+     - Macros
+   * - Bank
+     - ``rl_l2_wt``
+     - Write-through unit with its line queue
+     - 16,300
+     - 0
+   * - 
+     - ``rl_l2_mshr``
+     - MSHR entry table, read side, fill storage, write-back buffer
+     - 33,892
+     - 2
+   * - 
+     - ``rl_l2_pipe_front``
+     - Response credits, P0 choice, P1 tag compare
+     - 2,559
+     - 0
+   * - 
+     - ``rl_l2_pipe_decide``
+     - P2 decision (no registers)
+     - 10,198
+     - 0
+   * - 
+     - ``rl_l2_pipe_replay``
+     - Replay queue
+     - 8,099
+     - 0
+   * - 
+     - ``rl_l2_pipe_input``
+     - Input FIFO and payload buffer
+     - 36,871
+     - 0
+   * - 
+     - ``rl_l2_pipe_data``
+     - Data stage with the atomic ALU, data and byte-valid arrays
+     - 33,973
+     - 5
+   * - Tile
+     - ``rl_l1_check``
+     - Request checker
+     - 11,529
+     - 0
+   * - 
+     - ``rl_scope``
+     - Scope engine with its order and parking tables
+     - 12,600
+     - 10
+   * - 
+     - ``rl_l1_lookup``
+     - P0 to P2 with the tag array
+     - 15,832
+     - 2
+   * - 
+     - ``rl_l1_mshr``
+     - MSHR file
+     - 7,536
+     - 0
+   * - 
+     - ``rl_l1_fill``
+     - Fill stage
+     - 7,891
+     - 0
+   * - 
+     - ``rl_l1_rsp``
+     - Response line buffer and CU response register
+     - 24,082
+     - 0
+
+Some logic of each unit sits in no block. In the bank these are the stage
+registers of ``rl_l2_pipe`` (pseudo-LRU bits, the P2 copy of the tag row and
+the pass registers, 5,577 cells) with the tag array (11 fakeregfile_64x64),
+and the error event registers of ``rl_l2_bank`` (499 cells). In the tile they
+are the crossbar request queue (an ``rl_fifo`` of 5,804 cells), the four data
+array macros and the glue of ``rl_l1`` and ``rl_l1_core`` (790 cells). The
+crossbar request queue is an ``rl_fifo`` with the tile's width and depth, and
+the stock flow builds a top module with its default parameters only.
+
+Every block gets the port budgets of the SDC, so a path that crosses from one
+block into another is timed in each of them against its own share of the
+cycle, 30 % at the input and 30 % at the output, and never end to end.
+``rl_l2_pipe_decide`` holds no register at all and is timed as a path from
+its inputs to its outputs within the 40 % left between the two budgets. The
+end-to-end paths of both units are timed before placement by ``make synth
+SYN_DESIGN=rl_l1`` and ``SYN_DESIGN=rl_l2_bank`` (see Units alone).
 
 Reading the layout reports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -358,23 +487,108 @@ cell and macro areas with the utilization, the signal nets with at least two
 pins and how many of them have wires, and the worst setup and hold slack at
 each corner. ``syn/pnr_report.py`` then reads that file, the router's
 violation report ``5_route_drc.rpt``, the router's final violation count in
-its log and the worst slack of the flow's ``6_finish.rpt``. It checks that
-the two violation counts agree and that the worst slack over the corners is
-the flow's own, and prints a table. It fails on a missing report, a missing
+its log and the flow's ``6_finish.rpt``, which gives the worst setup slack and
+the worst min-delay path over both corners. It checks that the two violation
+counts agree and that the worst setup and hold slack over the corners are the
+flow's own, and prints a table. It fails on a missing report, a missing
 figure or an unparsed line, and also when a net has no wires, the router left
-a violation, or a corner has negative setup or hold slack.
+a violation, a corner has negative setup or hold slack, or the inputs were
+given more clock latency (``4_rl_io_latency.rpt``) than the smallest latency
+of the routed tree, which ``6_rl_figures.rpt`` also gives.
 
 Layout runs
 ~~~~~~~~~~~
 
-The bank's layout was started with ``make pnr PNR_DESIGN=rl_l2_bank`` on six
-cores. Its floorplan has a core of 91,348 µm² for 40 % utilization, and before
-placement, with the reset timed, the worst setup slack at the slow corner is
-+745.8 ps, on a path from ``i_gen`` into the MSHR entry table. The run had
-not reached routing when these figures were taken, so there are no layout
-figures yet, and the tile's layout has not been started. Both units are past
-the 60,000 cells that route in about 18 GB, so the detailed routing of either
-may not fit a 24 GiB machine.
+Every figure below is from ``make pnr PNR_DESIGN=<block>`` on six cores
+(``PNR_CORES=6``), on a machine with 24 GiB. Cells after synthesis are those
+of the block synthesized alone in its run, and cells in the layout add the
+buffers and resized cells of placement, clock tree and timing repair, without
+taps and fillers. Slack is the flow's own at the end of the run, with
+parasitics extracted from the routed layout. The run time is the sum of the
+flow's steps, and the memory the peak of the largest step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Cells in the layout
+     - Macros
+     - Core area (µm²) and utilization
+     - Signal nets routed
+     - Router DRC violations
+     - Worst setup slack WC / BC (ps)
+     - Worst hold slack WC / BC (ps)
+     - Run time, peak memory (GiB)
+   * - ``rl_l2_wt``
+     - 16,306
+     - 18,490
+     - 0
+     - 5,777 (44.4 %)
+     - 19,458 of 19,458
+     - 0
+     - +940.4 / +1,103.8
+     - +39.7 / +51.4
+     - 26 min, 6.6
+   * - ``rl_l2_mshr``
+     - 34,713
+     - 38,346
+     - 8
+     - 17,304 (42.6 %)
+     - 39,952 of 39,952
+     - 0
+     - +472.6 / +900.1
+     - +59.7 / +20.1
+     - 115 min, 14.5
+   * - ``rl_l1_check``
+     - 11,186
+     - 11,881
+     - 0
+     - 3,860 (42.1 %)
+     - 12,313 of 12,313
+     - 0
+     - +976.9 / +1,160.6
+     - +29.0 / +51.0
+     - 21 min, 5.0
+
+Every block in the table has every net routed, no router DRC violation and no
+negative setup or hold slack at either corner, with the reset timed like any
+other input. ``rl_l2_wt`` and
+``rl_l1_check`` were laid out before the inputs' earliest change took the
+clock tree latency (see Constraints), with 156.25 ps, which asks more of
+their hold repair than the present setting. Their work folders therefore have
+no ``4_rl_io_latency.rpt``, and their figures were read by
+``syn/pnr_report.py`` before it checked that latency.
+
+``rl_l2_mshr`` still fails ``make pnr``. Its inputs were given 149.0 ps of
+clock latency after the clock tree (three quarters of 199.0 ps), and the
+smallest latency of the routed tree is 145.7 ps, so ``syn/pnr_report.py``
+rejects it by 3.3 ps. Its worst hold slack is +20.1 ps at the fast corner, so
+the inputs would keep their hold with the routed latency if that margin were
+on an input path, but no run has shown it. Its worst setup path, +472.6 ps at
+the slow corner, is the narrowest margin of the three blocks. The hold repair
+after its clock tree added 1,935 buffers for 2,923 endpoints, most of them in
+the write-back buffer and the host read queue, which take whole lines and
+beats from their ports. ``rl_l2_wt`` added 1,253 buffers for 2,706 endpoints
+and ``rl_l1_check`` 91 for 163 in the same step. The run times are sums of the
+flow's steps on a machine shared with other builds, and ``rl_l2_mshr`` spent
+85 minutes and 14.5 GiB in detailed routing.
+
+The other ten blocks have not been laid out. The first run of ``rl_scope``
+stopped in the hold repair after its clock tree, at the flow's buffer limit,
+with 843 endpoints of up to -61 ps left, and the first run of ``rl_l2_mshr``
+stopped there too, with 4,123 endpoints of up to -137 ps. That led to the
+input latency described under Constraints. A later run of ``rl_scope`` was
+stopped in placement so that it would take the new clock tree step, and the
+run after it had not finished when these figures were taken.
+
+The first attempt at a layout took the whole bank at the layout sizes (``make
+pnr PNR_DESIGN=rl_l2_bank`` as the target was then). Its floorplan had a core
+of 91,348 µm² for 40 % utilization, and before placement, with the reset
+timed, the worst setup slack at the slow corner was +745.8 ps, on a path from
+``i_gen`` into the MSHR entry table. It was stopped in global placement after
+25 minutes, because a route of 148,000 cells would have needed more memory
+and time than were left.
 
 Netlist simulation
 ------------------
@@ -442,9 +656,15 @@ has no failing endpoint.
      - +634.6
 
 The output ports have +1,777.8 ps. After this run the tile and the bank were
-synthesized alone with the later changes (``make synth SYN_DESIGN=rl_l1``:
-144,612 cells, +644.0 ps; ``make synth SYN_DESIGN=rl_l2_bank``: 219,015
-cells, +609.3 ps), both with no failing endpoint.
+synthesized alone with the later changes, both with no failing endpoint. The
+bank with the MSHR split is 219,015 cells with +609.3 ps (``make synth
+SYN_DESIGN=rl_l2_bank``). The tile was 144,612 cells with +644.0 ps after the
+clear pass of parked releases, 146,607 cells with +631.1 ps after the
+round-robin picks of the scope engine, and is 147,371 cells with +611.3 ps
+with the turns of fence answers and response beats at the CU port (``make
+synth SYN_DESIGN=rl_l1``). Its worst path still runs from the request checker
+into the scope engine's acknowledgment counters, and the engine with its
+order and parking tables is 60,042 cells.
 
 The run before it took the design without the system-scope unit. On a shared 8-core machine Yosys took
 1 h 14 min and at most 3.7 GB, and OpenSTA in ``syn/report.py`` took about

@@ -98,11 +98,14 @@ slang, Yosys with `read_slang`, SymbiYosys with Yices and ABC, `verilator_covera
 are expected on the machine. `make model` runs the Rumur models (Debian package `rumur`),
 `make synth` the OpenROAD flow (`FLOW_HOME`) up to synthesis, and `make pnr` the
 same flow through routing for one L2 bank and one L1 tile, all three outside CI.
-`make pnr` builds both units at the reduced layout sizes of `rl_pkg`
-(`RL_LAYOUT`: 8 warps, 8 L1 MSHRs of 4 merges, 16 L2 sets, 16 L2 MSHRs, a
-12-entry replay queue and shallower queues, with every structure and width of
-the product), because the full units are far past what one layout can route on
-a 24 GiB machine. `make test` runs the tile and bank suites at those sizes too.
+`make pnr` lays out both units unit by unit, as thirteen blocks (the kept
+modules of the bank and the tile, for example `rl_l2_mshr` or `rl_scope`), at
+the reduced layout sizes of `rl_pkg` (`RL_LAYOUT`: 8 warps, 8 L1 MSHRs of 4
+merges, 16 L2 sets, 16 L2 MSHRs, a 12-entry replay queue and shallower queues,
+with every structure and width of the product). Even at those sizes a tile is
+about 86,000 cells and a bank about 148,000, far past what one layout can route
+on a 24 GiB machine (see Synthesis and timing, Layout). `make test` runs the
+tile and bank suites at those sizes too.
 `make netlist`, also outside CI, brings the synthesized tile and bank out of
 reset from unknown state in Icarus and runs top-level tests with both netlists
 in Verilator.
@@ -118,39 +121,63 @@ in Verilator.
 | Atomic ALU alone, worst setup slack at the slow corner (loop) | 3.125 ns clock | +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
 | Whole top with the system-scope unit and the MSHR fixes, before the L1 clear pass, the L2 MSHR split and the shared AXI multiplexer: cells, macros, worst setup slack | 3.125 ns clock | 2,004,946, 268, +635 ps (tile scope engine, no failing endpoint) | `make synth` |
 | `rl_l2_bank` with the L2 MSHR split, synthesized alone | 3.125 ns clock | 219,015, 39, +609 ps (no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
-| RTL line and branch coverage from the unit and top-level suites, 3 exclusions with reasons, and the 15 cover points of the test plan | at least 90% each, every cover point hit | 99.9% of lines (3,234 of 3,238), 99.8% of branches (997 of 999), 15 of 15 cover points hit | `make coverage` |
-| `rl_l1` with the clear pass of parked releases, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 144,612, 28, +644 ps (no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
-| `rl_l1` at the layout sizes, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 85,302, 16, +806 ps | `make synth SYN_DESIGN=rl_l1 SYN_SIZE=RL_LAYOUT` |
+| RTL line and branch coverage from the unit and top-level suites, 3 exclusions with reasons, and the 15 cover points of the test plan | at least 90% each, every cover point hit | 99.9% of lines (3,271 of 3,275), 99.8% of branches (1,003 of 1,005), 15 of 15 cover points hit | `make coverage` |
+| `rl_l1` with round-robin fence and parked-release picks and turns at the CU port, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 147,371, 28, +611 ps (scope engine, no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
+| `rl_l1` at the layout sizes, synthesized alone (before the round-robin picks): cells, macros, worst setup slack | 3.125 ns clock | 86,068, 16, +798 ps | `make synth SYN_DESIGN=rl_l1 SYN_SIZE=RL_LAYOUT` |
 | `rl_l2_bank` at the layout sizes, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 147,980, 24, +746 ps | `make pnr PNR_DESIGN=rl_l2_bank`, synthesis step |
+| Layout of `rl_l2_wt` at the layout sizes, block of the bank: signal nets routed, router DRC violations, worst setup and hold slack at WC / BC | every net routed, no violation, no negative slack at 3.125 ns | 19,458 of 19,458, 0, +940 / +1,104 ps, +40 / +51 ps (inputs at 156.25 ps, before the input latency) | `make pnr PNR_DESIGN=rl_l2_wt` |
+| Layout of `rl_l2_mshr` at the layout sizes, block of the bank: the same figures | the same | 39,952 of 39,952, 0, +473 / +900 ps, +60 / +20 ps; fails the input latency check by 3.3 ps | `make pnr PNR_DESIGN=rl_l2_mshr` |
+| Layout of `rl_l1_check` at the layout sizes, block of the tile: the same figures | the same | 12,313 of 12,313, 0, +977 / +1,161 ps, +29 / +51 ps (inputs at 156.25 ps, before the input latency) | `make pnr PNR_DESIGN=rl_l1_check` |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
 | `rl_mem_mux` synthesized alone | 3.125 ns clock | 3,260, 0, +1,032 ps | `make synth SYN_DESIGN=rl_mem_mux` |
 
-Synthesis figures are before placement, with no wire delay.
+Synthesis figures are before placement, with no wire delay. Layout figures are
+after detailed routing, with parasitics extracted from the routed blocks.
 
 ## Known issues
 
 - The whole top was last synthesized before the L1 clear pass of parked
-  releases, the L2 MSHR split and the shared AXI multiplexer of the DRAM and
-  host ports. That run had no failing endpoint. The tile and the bank were
+  releases, the L2 MSHR split, the shared AXI multiplexer of the DRAM and
+  host ports, and the round-robin picks and CU port turns of the scope
+  engine. That run had no failing endpoint. The tile and the bank were
   synthesized alone after those changes, also with no failing endpoint, but
   the whole top was not synthesized again (the run took 2 h 47 min on a
   loaded machine and at most 6.2 GB).
-- A tile is still about 145,000 cells before placement, about 2.4 times what
+- A tile is still about 146,000 cells before placement, about 2.4 times what
   one layout can route on a 24 GiB machine (see Synthesis and timing, Where
   the tile's cells go).
 - The layout sizes do not bring either unit near 50,000 cells after
-  synthesis. At `RL_LAYOUT` the tile is 85,302 cells and the bank 147,980,
-  because 64,647 and 58,091 of them sit in beat- and line-wide structures
+  synthesis. At `RL_LAYOUT` the tile is 86,068 cells and the bank 147,980,
+  because 65,138 and 58,091 of them sit in beat- and line-wide structures
   that no count reaches, and the bank keeps the four payload lines that one
-  atomic a cycle needs (see Synthesis and timing, Layout sizes). Both are
-  past the 60,000 cells that take about 18 GB to route.
-- `make pnr` has not finished on either unit, and `syn/pnr_report.py` has
-  not yet read the reports of a routed layout. The bank's run reached global
-  placement (floorplan core 91,348 µm² at 40 % utilization, worst setup slack
-  +746 ps before placement with the reset timed) and was stopped there,
-  because at 147,980 cells its routing needs more memory and time than were
-  left. The tile's run has not been started. Whether the reset meets the
-  clock once buffered is therefore not known yet.
+  atomic a cycle needs (see Synthesis and timing, Layout sizes). `make pnr`
+  therefore lays the units out as thirteen blocks.
+- `make pnr` has laid out three of its thirteen blocks (`rl_l2_wt`,
+  `rl_l2_mshr`, `rl_l1_check`), each with every net routed, no router DRC
+  violation and no negative setup or hold slack at either corner, with the
+  reset timed (see Synthesis and timing, Layout runs). `rl_l2_mshr` still
+  fails `make pnr`: after its clock tree its inputs were given 149.0 ps of
+  clock latency, and its routed tree has 145.7 ps at the least, 3.3 ps less.
+  Its worst hold slack is +20.1 ps, but no run has shown the inputs' hold with
+  the routed latency. The other blocks (the pipeline blocks of the bank, and
+  the scope engine, lookup, MSHR file, fill stage and response buffer of the
+  tile) have not been laid out, because only one layout runs at a time and
+  about 30,000 cells route in an hour. So neither the tile nor the bank has a complete layout. The first
+  attempt, the whole bank at the layout sizes, was stopped in global
+  placement.
+- `rl_l2_wt` and `rl_l1_check` were laid out before `make pnr` gave the
+  inputs the clock tree latency, with an earliest input change of 156.25 ps,
+  which asks more of the hold repair. Their work folders have no input
+  latency report, so `syn/pnr_report.py` as it stands fails on them, and
+  their figures were read by the script before that check was added.
+- Some logic of each unit sits in no block: the stage registers of
+  `rl_l2_pipe` with the bank's tag array, the bank's error event registers,
+  the tile's crossbar request queue (an `rl_fifo` with the tile's width and
+  depth) and data array macros, and the glue of `rl_l1`.
+- Paths between blocks are timed in each block against the port budgets of
+  the SDC, not end to end with wires. The end-to-end paths of the tile and the
+  bank are timed only before placement (`make synth SYN_DESIGN=rl_l1`,
+  `SYN_DESIGN=rl_l2_bank`).
 - At the layout sizes 16 MSHRs per bank are fewer than a 200-cycle memory
   needs, so the bank suite's `test_stream` is marked as an expected failure
   in that build only (9.4 lines in flight and the DRAM port's R data 33 %
@@ -178,11 +205,6 @@ Synthesis figures are before placement, with no wire delay.
   only to depth 32 (`make formal`, `scope_bound`), at two warps, and leaves
   out system-scope acq_rel fences. It has no concurrent assertion in
   `rl_scope`, because it depends on the harness's environment.
-- The round-robin picks of fences, parked releases and generation advances in
-  the scope engine, and the turns of fence answers and response beats at the
-  CU port, have not been synthesized. The tile's synthesis figures above are
-  from before them, and the added gates on the fence pick, which sits on the
-  tile's worst path, have not been timed.
 - A fence answer is refused for one cycle at the CU port after two slot
   beats in a row while response beats wait, so that fences cannot starve
   them. A release fence now answers three or four cycles after its last
@@ -196,7 +218,9 @@ Synthesis figures are before placement, with no wire delay.
 - The crossbar response port is proved at a queue depth of 3 and an age limit
   of 3 (`xbar_rsp_port_small`), not at the built age limit of 16, for which
   PDR gave no result in 7 minutes.
-- `bash .ci/run` takes 22.5 minutes on eight cores with 124 minutes of CPU
+- `bash .ci/run` took 22.5 minutes on eight cores with 124 minutes of CPU
   time, so a two-core machine is estimated at about an hour, and at up to
   115 minutes when other work loads it, close to the 120 minutes of CI (see
-  Verification, CI time).
+  Verification, CI time). The latest run on a clean clone, with four jobs
+  while a layout used six cores, took 37 minutes (formal 272 s, planted
+  faults 623 s, coverage 1,338 s).
