@@ -1409,9 +1409,11 @@ left out of the bound, because they also wait for the generation advance.
 The safety proof needs invariants that tie the engine's epochs to the
 reference counts: younger stores count in the current epoch and older ones in
 the other, and a pending fence or parked access waits on the epoch it flipped
-away from. With a bound of 10, BMC finds an 11-cycle wait: both warps have a
+away from. With a bound of 10, BMC found an 11-cycle wait: both warps have a
 parked two-beat store-release ready while a store passes through, warp 0
-issues first, and the pipeline is late on every beat. PDR did not finish the
+issues first, and the pipeline is late on every beat. That was measured
+before the round-robin picks and the slot that can refuse a fence answer,
+and was not repeated since; the proof at 11 passes with both. PDR did not finish the
 bound within 15 minutes. The cover task reaches a release fence and a parked
 release that each waited for an older acknowledgment, the parked one with
 younger stores of its warp in flight. A fence that waits on the counter of
