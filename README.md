@@ -143,7 +143,7 @@ after detailed routing, with parasitics extracted from the routed blocks.
   synthesized alone after those changes, also with no failing endpoint, but
   the whole top was not synthesized again (the run took 2 h 47 min on a
   loaded machine and at most 6.2 GB).
-- A tile is still about 146,000 cells before placement, about 2.4 times what
+- A tile is still about 147,000 cells before placement, about 2.4 times what
   one layout can route on a 24 GiB machine (see Synthesis and timing, Where
   the tile's cells go).
 - The layout sizes do not bring either unit near 50,000 cells after
@@ -162,9 +162,9 @@ after detailed routing, with parasitics extracted from the routed blocks.
   the routed latency. The other blocks (the pipeline blocks of the bank, and
   the scope engine, lookup, MSHR file, fill stage and response buffer of the
   tile) have not been laid out, because only one layout runs at a time and
-  about 30,000 cells route in an hour. So neither the tile nor the bank has a complete layout. The first
-  attempt, the whole bank at the layout sizes, was stopped in global
-  placement.
+  about 30,000 cells route in an hour. So neither the tile nor the bank has
+  a complete layout. The first attempt, the whole bank at the layout sizes,
+  was stopped in global placement.
 - `rl_l2_wt` and `rl_l1_check` were laid out before `make pnr` gave the
   inputs the clock tree latency, with an earliest input change of 156.25 ps,
   which asks more of the hold repair. Their work folders have no input
