@@ -579,8 +579,13 @@ stopped in the hold repair after its clock tree, at the flow's buffer limit,
 with 843 endpoints of up to -61 ps left, and the first run of ``rl_l2_mshr``
 stopped there too, with 4,123 endpoints of up to -137 ps. That led to the
 input latency described under Constraints. A later run of ``rl_scope`` was
-stopped in placement so that it would take the new clock tree step, and the
-run after it had not finished when these figures were taken.
+stopped in placement so that it would take the new clock tree step. The run
+after it passed the clock tree, where its inputs changed 275.2 ps after the
+edge (tree latency 158.8 ps) and the hold repair added 234 buffers, but global
+routing ended with congestion: 53 overflowed edges, most on M5 and M6, in a
+core of 9,792 µm² at 40 % utilization that also holds the 10 register-file
+macros of the parking table. Where the congestion sits was not examined, and
+a larger core or another macro placement has not been tried.
 
 The first attempt at a layout took the whole bank at the layout sizes (``make
 pnr PNR_DESIGN=rl_l2_bank`` as the target was then). Its floorplan had a core

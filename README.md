@@ -159,9 +159,11 @@ after detailed routing, with parasitics extracted from the routed blocks.
   fails `make pnr`: after its clock tree its inputs were given 149.0 ps of
   clock latency, and its routed tree has 145.7 ps at the least, 3.3 ps less.
   Its worst hold slack is +20.1 ps, but no run has shown the inputs' hold with
-  the routed latency. The other blocks (the pipeline blocks of the bank, and
-  the scope engine, lookup, MSHR file, fill stage and response buffer of the
-  tile) have not been laid out, because only one layout runs at a time and
+  the routed latency. `rl_scope` failed global routing with congestion (53
+  overflowed edges, core 9,792 µm² at 40 % utilization with 10 register-file
+  macros), after its clock tree and hold repair had passed. The other blocks (the pipeline blocks of the bank, and the lookup,
+  MSHR file, fill stage and response buffer of the tile) have not been laid
+  out, because only one layout runs at a time and
   about 30,000 cells route in an hour. So neither the tile nor the bank has
   a complete layout. The first attempt, the whole bank at the layout sizes,
   was stopped in global placement.
