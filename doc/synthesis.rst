@@ -574,7 +574,8 @@ and ``rl_l1_check`` 91 for 163 in the same step. The run times are sums of the
 flow's steps on a machine shared with other builds, and ``rl_l2_mshr`` spent
 85 minutes and 14.5 GiB in detailed routing.
 
-The other ten blocks have not been laid out. The first run of ``rl_scope``
+Of the other ten blocks only ``rl_scope`` has been run, and nine have not been
+laid out. The first run of ``rl_scope``
 stopped in the hold repair after its clock tree, at the flow's buffer limit,
 with 843 endpoints of up to -61 ps left, and the first run of ``rl_l2_mshr``
 stopped there too, with 4,123 endpoints of up to -137 ps. That led to the
