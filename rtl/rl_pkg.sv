@@ -380,6 +380,35 @@ package rl_pkg;
   function automatic logic [WARP_IDX_W-1:0] warp_idx(input logic [WARP_W-1:0] warp);
     return warp[WARP_IDX_W-1:0];
   endfunction
+
+  // Lowest warp set in a vector of warps
+  function automatic logic [WARP_W-1:0] warp_first(input logic [N_WARP-1:0] warps);
+    logic [WARP_W-1:0] idx;
+    idx = '0;
+    for (int unsigned k = N_WARP; k > 0; k--) begin
+      if (warps[k-1]) begin
+        idx = WARP_W'(k - 1);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Round robin: the first warp of ready above the last one served, else the
+  // first of ready. The two encoders work side by side, so the pick is only a
+  // multiplexer deeper than a fixed priority.
+  function automatic logic [WARP_W-1:0] warp_next(input logic [N_WARP-1:0] ready,
+                                                  input logic [N_WARP-1:0] after);
+    return ((ready & after) != '0) ? warp_first(ready & after) : warp_first(ready);
+  endfunction
+
+  // Warps above the one just served, for the next round-robin pick
+  function automatic logic [N_WARP-1:0] warp_above(input logic [WARP_W-1:0] warp);
+    logic [N_WARP-1:0] mask;
+    for (int unsigned k = 0; k < N_WARP; k++) begin
+      mask[k] = WARP_W'(k) > warp;
+    end
+    return mask;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -206,33 +206,6 @@ module rl_scope
   logic                                    release_valid_r;
   logic    [RELEASE_WAIT_W-1:0]            release_wait_r;
 
-  function automatic logic [WARP_W-1:0] first_of(input logic [N_WARP-1:0] vec);
-    logic [WARP_W-1:0] idx;
-    idx = '0;
-    for (int unsigned k = N_WARP; k > 0; k--) begin
-      if (vec[k-1]) begin
-        idx = WARP_W'(k - 1);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Round robin: the first warp of vec above the last one served, else the
-  // first of vec. The two encoders work side by side, so the pick is only a
-  // multiplexer deeper than a fixed priority.
-  function automatic logic [WARP_W-1:0] next_of(input logic [N_WARP-1:0] vec,
-                                                input logic [N_WARP-1:0] after);
-    return ((vec & after) != '0) ? first_of(vec & after) : first_of(vec);
-  endfunction
-
-  function automatic logic [N_WARP-1:0] above(input logic [WARP_W-1:0] idx);
-    logic [N_WARP-1:0] mask;
-    for (int unsigned k = 0; k < N_WARP; k++) begin
-      mask[k] = WARP_W'(k) > idx;
-    end
-    return mask;
-  endfunction
-
   function automatic logic [RELEASE_WAIT_W-1:0] saturate(input stamp_t wait_cycles);
     return wait_cycles[STAMP_W-1] ? '1 : wait_cycles[RELEASE_WAIT_W-1:0];
   endfunction
@@ -410,7 +383,7 @@ module rl_scope
       fence_ready[warp] = fence_go[warp] && (fence_acq_r[warp] != ACQ_SYSTEM || fence_sys_done_r[warp]);
     end
     fence_fire = (fence_ready != '0) && fence_load;
-    fence_pick = next_of(fence_ready, fence_after_r);
+    fence_pick = warp_next(fence_ready, fence_after_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -421,7 +394,7 @@ module rl_scope
     end else begin
       if (fence_fire) begin
         fence_valid_r[warp_idx(fence_pick)] <= 1'b0;
-        fence_after_r                       <= above(fence_pick);
+        fence_after_r                       <= warp_above(fence_pick);
       end
       if (sys_done && !sys_for_rsp_r) begin
         fence_sys_done_r[warp_idx(sys_warp_r)] <= 1'b1;
@@ -523,7 +496,7 @@ module rl_scope
   // every response of the tile while it waits, but not twice in a row while
   // a fence waits, so back-to-back load-acquires cannot hold the fence off.
   assign sys_done = (sys_state_r == SYS_WAIT) && i_sys_acq_done;
-  assign sys_pick = next_of(sys_want, sys_after_r);
+  assign sys_pick = warp_next(sys_want, sys_after_r);
   assign sys_beat_turn = beat_sys && (!sys_for_rsp_r || (sys_want == '0));
 
   always_ff @(posedge i_clk) begin
@@ -543,7 +516,7 @@ module rl_scope
             sys_state_r   <= SYS_WAIT;
             sys_for_rsp_r <= 1'b0;
             sys_warp_r    <= sys_pick;
-            sys_after_r   <= above(sys_pick);
+            sys_after_r   <= warp_above(sys_pick);
           end
         end
         SYS_WAIT: begin

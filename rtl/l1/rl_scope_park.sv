@@ -74,32 +74,6 @@ module rl_scope_park
   logic                                     read_half;
   park_beat_t                               rd_beat;
 
-  function automatic logic [WARP_W-1:0] first_of(input logic [N_WARP-1:0] vec);
-    logic [WARP_W-1:0] idx;
-    idx = '0;
-    for (int unsigned k = N_WARP; k > 0; k--) begin
-      if (vec[k-1]) begin
-        idx = WARP_W'(k - 1);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Round robin: the first warp of vec above the last one issued, else the
-  // first of vec
-  function automatic logic [WARP_W-1:0] next_of(input logic [N_WARP-1:0] vec,
-                                                input logic [N_WARP-1:0] after);
-    return ((vec & after) != '0) ? first_of(vec & after) : first_of(vec);
-  endfunction
-
-  function automatic logic [N_WARP-1:0] above(input logic [WARP_W-1:0] idx);
-    logic [N_WARP-1:0] mask;
-    for (int unsigned k = 0; k < N_WARP; k++) begin
-      mask[k] = WARP_W'(k) > idx;
-    end
-    return mask;
-  endfunction
-
   // Park
   always_comb begin
     park_laddr      = i_park_beat.hdr.addr[PADDR_W-1:LINE_OFF_W];
@@ -119,7 +93,7 @@ module rl_scope_park
 
   // Issue sequencer
   always_comb begin
-    pick      = next_of(i_ready, after_r);
+    pick      = warp_next(i_ready, after_r);
     start     = !active_r && i_allow && (i_ready != '0);
     last_beat = !two_r[warp_idx(warp_r)] || half_r;
     finish    = data_r && i_req_take && last_beat;
@@ -145,7 +119,7 @@ module rl_scope_park
       if (start) begin
         active_r <= 1'b1;
         warp_r   <= pick;
-        after_r  <= above(pick);
+        after_r  <= warp_above(pick);
         half_r   <= first_half_r[warp_idx(pick)];
       end else if (finish) begin
         active_r <= 1'b0;
