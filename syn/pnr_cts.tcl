@@ -7,17 +7,8 @@
 # would buffer every input bit for all of it. We take three quarters of the
 # smallest latency at the block's flops over both corners, because routing
 # still changes it. syn/pnr_report.py checks it against the routed tree.
-set latency_text [sta::with_output_to_variable latency_report {
-  report_clock_latency -clock [get_clocks i_clk]
-}]
-set smallest ""
-foreach line [split $latency_report "\n"] {
-  if {[regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency$} $line -> low high]} {
-    if {$smallest eq "" || $low < $smallest} {
-      set smallest $low
-    }
-  }
-}
+source [file join [file dirname [info script]] pnr_latency.tcl]
+set smallest [rl_smallest_clock_latency]
 if {$smallest eq ""} {
   error "pnr_cts: no clock latency in the report"
 }

@@ -58,17 +58,8 @@ foreach net [$block getNets] {
 puts $out [format "nets %d routed %d" $nets $routed]
 
 # Smallest clock latency at the flops of the routed tree, over both corners
-set latency_text [sta::with_output_to_variable latency_report {
-  report_clock_latency -clock [get_clocks i_clk]
-}]
-set smallest ""
-foreach line [split $latency_report "\n"] {
-  if {[regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency$} $line -> low high]} {
-    if {$smallest eq "" || $low < $smallest} {
-      set smallest $low
-    }
-  }
-}
+source [file join [file dirname [info script]] pnr_latency.tcl]
+set smallest [rl_smallest_clock_latency]
 if {$smallest eq ""} {
   puts $out "clock_latency unknown"
 } else {
