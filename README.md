@@ -121,7 +121,7 @@ in Verilator.
 | Atomic ALU alone, worst setup slack at the slow corner (loop) | 3.125 ns clock | +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
 | Whole top with the system-scope unit and the MSHR fixes, before the L1 clear pass, the L2 MSHR split and the shared AXI multiplexer: cells, macros, worst setup slack | 3.125 ns clock | 2,004,946, 268, +635 ps (tile scope engine, no failing endpoint) | `make synth` |
 | `rl_l2_bank` with the L2 MSHR split, synthesized alone | 3.125 ns clock | 219,015, 39, +609 ps (no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
-| RTL line and branch coverage from the unit and top-level suites, 3 exclusions with reasons, and the 15 cover points of the test plan | at least 90% each, every cover point hit | 99.9% of lines (3,271 of 3,275), 99.8% of branches (1,003 of 1,005), 15 of 15 cover points hit | `make coverage` |
+| RTL line and branch coverage from the unit and top-level suites, 3 exclusions with reasons, and the 15 cover points of the test plan | at least 90% each, every cover point hit | 99.9% of lines (3,257 of 3,261), 99.8% of branches (997 of 999), 15 of 15 cover points hit | `make coverage` |
 | `rl_l1` with round-robin fence and parked-release picks and turns at the CU port, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 147,371, 28, +611 ps (scope engine, no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
 | `rl_l1` at the layout sizes, synthesized alone (before the round-robin picks): cells, macros, worst setup slack | 3.125 ns clock | 86,068, 16, +798 ps | `make synth SYN_DESIGN=rl_l1 SYN_SIZE=RL_LAYOUT` |
 | `rl_l2_bank` at the layout sizes, synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 147,980, 24, +746 ps | `make pnr PNR_DESIGN=rl_l2_bank`, synthesis step |
@@ -223,6 +223,5 @@ after detailed routing, with parasitics extracted from the routed blocks.
 - `bash .ci/run` took 22.5 minutes on eight cores with 124 minutes of CPU
   time, so a two-core machine is estimated at about an hour, and at up to
   115 minutes when other work loads it, close to the 120 minutes of CI (see
-  Verification, CI time). The latest run on a clean clone, with four jobs
-  while a layout used six cores, took 37 minutes (formal 272 s, planted
-  faults 623 s, coverage 1,338 s).
+  Verification, CI time). The latest run on a clean clone, on eight cores,
+  took 20.6 minutes (formal 154 s, planted faults 343 s, coverage 737 s).
