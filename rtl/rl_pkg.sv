@@ -376,6 +376,21 @@ package rl_pkg;
     return 2'(|sectors[1:0]) + 2'(|sectors[3:2]);
   endfunction
 
+  // Lowest to highest set sector, inclusive
+  function automatic logic [N_SECTOR-1:0] span_of(input logic [N_SECTOR-1:0] sectors);
+    logic [N_SECTOR-1:0] from_low;
+    logic [N_SECTOR-1:0] from_high;
+    from_low[0] = sectors[0];
+    for (int unsigned sector = 1; sector < N_SECTOR; sector++) begin
+      from_low[sector] = from_low[sector-1] | sectors[sector];
+    end
+    from_high[N_SECTOR-1] = sectors[N_SECTOR-1];
+    for (int sector = N_SECTOR - 2; sector >= 0; sector--) begin
+      from_high[sector] = from_high[sector+1] | sectors[sector];
+    end
+    return from_low & from_high;
+  endfunction
+
   // Table row of a warp. The request checker refuses a warp past N_WARP.
   function automatic logic [WARP_IDX_W-1:0] warp_idx(input logic [WARP_W-1:0] warp);
     return warp[WARP_IDX_W-1:0];

@@ -78,21 +78,6 @@ module rl_l2_mshr_table
     logic                handed;
   } mshr_state_t;
 
-  // Lowest to highest requested sector, inclusive
-  function automatic logic [N_SECTOR-1:0] span_of(input logic [N_SECTOR-1:0] sectors);
-    logic [N_SECTOR-1:0] from_low;
-    logic [N_SECTOR-1:0] from_high;
-    from_low[0] = sectors[0];
-    for (int unsigned sector = 1; sector < N_SECTOR; sector++) begin
-      from_low[sector] = from_low[sector-1] | sectors[sector];
-    end
-    from_high[N_SECTOR-1] = sectors[N_SECTOR-1];
-    for (int sector = N_SECTOR - 2; sector >= 0; sector--) begin
-      from_high[sector] = from_high[sector+1] | sectors[sector];
-    end
-    return from_low & from_high;
-  endfunction
-
   mshr_line_t                 line_r       [L2_MSHRS];
   mshr_state_t                state_r      [L2_MSHRS];
   mshr_state_t                state_nxt    [L2_MSHRS];

@@ -153,21 +153,6 @@ package rl_l2_pipe_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lowest to highest set sector, inclusive
-  function automatic logic [N_SECTOR-1:0] span_of(input logic [N_SECTOR-1:0] sectors);
-    logic [N_SECTOR-1:0] from_low;
-    logic [N_SECTOR-1:0] from_high;
-    from_low[0] = sectors[0];
-    for (int unsigned sector = 1; sector < N_SECTOR; sector++) begin
-      from_low[sector] = from_low[sector-1] | sectors[sector];
-    end
-    from_high[N_SECTOR-1] = sectors[N_SECTOR-1];
-    for (int sector = N_SECTOR - 2; sector >= 0; sector--) begin
-      from_high[sector] = from_high[sector+1] | sectors[sector];
-    end
-    return from_low & from_high;
-  endfunction
-
   // Slots of a request; fills are handled by the pipeline itself
   function automatic l2_resv_t resv_of(input logic [2:0] op, input logic [N_SECTOR-1:0] sectors,
                                        input logic qerr);
