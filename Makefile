@@ -7,6 +7,17 @@ YOSYS      ?= yosys
 FLOW_HOME  ?=
 JOBS       ?= $(shell nproc)
 
+# Verilator builds compile through ccache when it is installed, with the cache
+# under BUILD. A second build of a model recompiles only the C++ files that
+# changed (a planted fault changes one or two), and every build reuses the
+# Verilator runtime objects. The sloppiness settings are the ones ccache needs
+# for Verilator's precompiled headers, whose headers are written just before
+# the compile.
+CCACHE     ?= $(shell command -v ccache)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 RTL_FILES  := $(shell grep -v '^\s*\(#\|$$\)' rtl/rl.f)
 MACRO_VIEW := syn/asap7_macros.sv
 TOP        := rl_top
