@@ -978,9 +978,10 @@ bugs. Each row of its table is one RTL line drawn at random (seed ``rillet``)
 with a one-token fault, such as ``==`` turned into ``!=`` or a reset value of
 zero turned into ones, and the test that must catch it. The table was written
 before any run, and half of the rows are on control lines. ``make mutants``
-plants each row in a copy of the repository and runs its test there. A row is
-killed only when the test fails on a check or on the testbench's cycle
-watchdog. A build error or a wall-clock time-out is no kill.
+plants each row in a copy of its file and runs its test on a build of the
+row's testbench that takes the copy in place of the file. A row is killed
+only when the test fails on a check or on the testbench's cycle watchdog. A
+build error or a wall-clock time-out is no kill.
 
 The table has 38 rows: 29 from the first draw over the common blocks, the
 crossbar, the L1 tile and the L2 bank and MSHR files, eight more over the

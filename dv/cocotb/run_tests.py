@@ -58,10 +58,14 @@ def read_file_list(path):
     return files
 
 
-def sources():
-    rtl = read_file_list(ROOT / "rtl" / "rl.f")
-    tb = read_file_list(ROOT / "dv" / "rtl_tb.f")
-    return rtl + tb
+def sources(replace=()):
+    """The file lists, with PATH in place of FILE for each FILE=PATH of replace."""
+    paths = read_file_list(ROOT / "rtl" / "rl.f") + read_file_list(ROOT / "dv" / "rtl_tb.f")
+    swap = {ROOT / name: Path(path).resolve() for name, _, path in (pair.partition("=") for pair in replace)}
+    missing = set(swap) - set(paths)
+    if missing:
+        raise ValueError(f"no source to replace: {' '.join(map(str, missing))}")
+    return [swap.get(path, path) for path in paths]
 
 
 def all_tests():
@@ -94,7 +98,7 @@ def known_failures():
     return listed
 
 
-def build(build_dir, jobs, coverage=False):
+def build(build_dir, jobs, coverage=False, replace=()):
     # The runner caps the C++ compile at four jobs unless told otherwise
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs
     runner = get_runner("verilator")
@@ -104,7 +108,7 @@ def build(build_dir, jobs, coverage=False):
     build_dir.mkdir(parents=True, exist_ok=True)
     try:
         runner.build(
-            sources=[str(path) for path in sources()],
+            sources=[str(path) for path in sources(replace)],
             hdl_toplevel=TOPLEVEL,
             build_args=BUILD_ARGS + extra + (COVERAGE_ARGS if coverage else []),
             build_dir=build_dir / "verilator",
@@ -228,6 +232,8 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "sim"), help="build folder")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="tests run in parallel")
     parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
+    parser.add_argument("--replace", action="append", default=[], metavar="FILE=PATH",
+                        help="build with PATH in place of the source FILE (planted faults)")
     parser.add_argument("--worker", help=argparse.SUPPRESS)
     parser.add_argument("--module", help=argparse.SUPPRESS)
     args = parser.parse_args()
@@ -253,7 +259,7 @@ def main():
     stale = sorted(name for name in listed if name not in modules)
     if stale:
         print(f"{KNOWN_FAILURES.name} lists tests that do not exist: {' '.join(stale)}")
-    if not build(build_dir, max(1, args.jobs), args.coverage):
+    if not build(build_dir, max(1, args.jobs), args.coverage, args.replace):
         print("0 passed, 0 failed")
         return 1
 

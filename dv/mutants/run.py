@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each planted fault of the mutant table to a copy and run its test.
+"""Apply each planted fault of the mutant table to a copy of its file and run its test.
 
 A mutant is killed only when its test runs and reports a failure (a check or
 the cycle watchdog). A build error or a wall-clock time-out is not a kill.
@@ -19,36 +19,25 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 MAX_WAIVERS = 2
-COPY_ITEMS = ["rtl", "dv", "lint", "syn", "sw", "Makefile"]
 RESULT_LINE = re.compile(r"^(?:\S+: )?(\d+) passed, (\d+) failed", re.MULTILINE)
 COCOTB_LINE = re.compile(r"TESTS=(\d+) PASS=(\d+) FAIL=(\d+)")
 
 
-def command_for(test: str, build: Path):
+def command_for(test: str, build: Path, planted: str):
     kind, _, name = test.partition(":")
     if kind == "top":
-        return [sys.executable, "dv/cocotb/run_tests.py", "--build", str(build), "--jobs", "1", "--test", name]
+        return [sys.executable, "dv/cocotb/run_tests.py", "--build", str(build), "--jobs", "1",
+                "--replace", planted, name]
     unit, _, case = name.partition(":")
-    cmd = [sys.executable, f"dv/unit/{unit}/run.py", "--build", str(build)]
+    cmd = [sys.executable, f"dv/unit/{unit}/run.py", "--build", str(build), "--replace", planted]
     if case:
         cmd += ["--test", case]
     return cmd
 
 
-def make_copy(row, copy: Path) -> bool:
-    """Copy the repository to copy and plant the row's fault; False if its line is gone."""
-    if copy.exists():
-        shutil.rmtree(copy)
-    copy.mkdir(parents=True)
-    for item in COPY_ITEMS:
-        source = ROOT / item
-        if source.is_dir():
-            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
-        elif source.exists():
-            shutil.copy2(source, copy / item)
-
-    path = copy / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
+def plant(row, folder: Path):
+    """Write the row's file with its fault under folder; None if its line is gone."""
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
         # The line may have moved: take the one copy of its text within 20
@@ -60,19 +49,27 @@ def make_copy(row, copy: Path) -> bool:
         elif len(same) == 1:
             index = same[0]
         else:
-            return False
+            return None
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path = folder / row["file"]
+    path.parent.mkdir(parents=True, exist_ok=True)
     path.write_text("".join(lines))
-    return True
+    return f"{row['file']}={path}"
+
+
+def testbench(row):
+    return row["test"].rsplit(":", 1)[0]
 
 
 def run_one(row, work: Path, timeout: int):
-    copy = work / f"m{row['id']}"
-    if not make_copy(row, copy):
+    folder = work / f"m{row['id']}"
+    shutil.rmtree(folder, ignore_errors=True)
+    planted = plant(row, folder)
+    if planted is None:
         return row, "line gone", ""
 
     try:
-        done = subprocess.run(command_for(row["test"], copy / "build" / "sim"), cwd=copy,
+        done = subprocess.run(command_for(row["test"], folder / "build", planted), cwd=ROOT,
                               capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row, "survived (wall-clock time-out)", ""
@@ -120,10 +117,18 @@ def main() -> int:
     for row in skipped:
         print(f"mutant {row['id']:>3} {row['unit']:<6} not run: {waived[row['id']][:90]}")
 
+    # One row of each testbench first, so that the rows after it find the
+    # unchanged part of their build in the compiler cache
+    first = {}
+    for row in rows:
+        first.setdefault(testbench(row), row)
+    rows = list(first.values()) + [row for row in rows if row not in first.values()]
+
     work = Path(args.build).resolve()
     work.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, work, args.timeout), rows))
+    results.sort(key=lambda result: int(result[0]["id"]))
 
     killed = 0
     for row, verdict, detail in results:

@@ -25,6 +25,8 @@ modules are imported from the unit folder. The other fields (extra Verilator
 arguments, parameters, timescale, seeds) have defaults that suit most units; a
 file named in build_args takes an absolute path (ROOT / ...). Every run.py
 takes --build, --test (one test or a comma-separated list) and --seed.
+--replace FILE=PATH builds with PATH in place of the source FILE, which is how
+the planted faults are built.
 
 To join the suite, the unit's name goes into UNITS in the Makefile, which runs
 `python3 dv/unit/<name>/run.py --build <build>/unit/<name>`. Planted faults of
@@ -69,7 +71,11 @@ class Unit:
     sim_seed: int = None
 
 
-def source_paths(unit):
+def source_paths(unit, replace=()):
+    swap = {}
+    for pair in replace:
+        name, _, path = pair.partition("=")
+        swap[ROOT / name] = Path(path).resolve()
     paths = []
     for name in unit.sources:
         if "*" in name:
@@ -79,7 +85,10 @@ def source_paths(unit):
             paths += found
         else:
             paths.append(ROOT / name)
-    return paths
+    missing = set(swap) - set(paths)
+    if missing:
+        raise FileNotFoundError(f"{unit.name}: no source to replace: {' '.join(map(str, missing))}")
+    return [swap.get(path, path) for path in paths]
 
 
 def count_results(results):
@@ -102,6 +111,8 @@ def main(unit, argv=None):
     parser.add_argument("--seed", default=unit.seed, type=int, help="Python random seed")
     parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
     parser.add_argument("--size", default="", help="size set of rl_pkg to build with (RL_LAYOUT)")
+    parser.add_argument("--replace", action="append", default=[], metavar="FILE=PATH",
+                        help="build with PATH in place of the source FILE")
     args = parser.parse_args(argv)
 
     from cocotb_tools.runner import get_runner
@@ -124,7 +135,7 @@ def main(unit, argv=None):
 
     runner = get_runner("verilator")
     runner.build(
-        sources=source_paths(unit),
+        sources=source_paths(unit, args.replace),
         hdl_toplevel=unit.top,
         build_dir=build,
         build_args=BASE_BUILD_ARGS + unit.build_args + (COVERAGE_ARGS if args.coverage else [])

@@ -3,10 +3,14 @@
 The rows of `mutants.tsv` are deliberate test bugs: one-line faults that the
 testbench must catch. They are never part of the product. `draw.py` drew the
 lines with `shuf` from a fixed random source and gave each the first operator
-of its fixed list that applies. `run.py` applies each row to a copy of the
-repository and runs the row's test there; a row counts as killed only when that
-test runs and fails (a check or the testbench's cycle watchdog). A build error
-or a wall-clock time-out is no kill. The table was committed before any run,
+of its fixed list that applies. `run.py` writes each row's file with its fault
+to the row's own folder and runs the row's test on a build that takes that copy
+in place of the file (`--replace` of the unit runner); a row counts as killed
+only when that test runs and fails (a check or the testbench's cycle watchdog).
+A build error or a wall-clock time-out is no kill. Every other source keeps its
+path, so the rows of one testbench compile through ccache to the same C++
+outside the planted line, and `run.py` starts one row of each testbench before
+the others to fill the cache. The table was committed before any run,
 rows leave it only when their line is gone or the fault does not build, and
 later draws only add rows.
 
