@@ -43,8 +43,12 @@ TARGETS = {
 }
 BOUNDS = ("at least", "at most")
 
-# Long tests start first so the parallel run ends sooner
-LONG_FIRST = ("test_target_", "test_dr11_", "test_random_", "test_dr01_", "test_dr08_", "test_atomic_cas_dirty")
+# Tests of half a minute or more, longest first, start before the others so
+# the parallel run ends sooner
+LONG_FIRST = ("test_litmus_system_", "test_system_mp_cu_to_host", "test_litmus_", "test_random_", "test_dr03_",
+              "test_release_behind_full_bank", "test_lb_", "test_acquire_during_fill", "test_mp_", "test_target_",
+              "test_atomic_cas_dirty", "test_dr04_", "test_dr09_", "test_system_acquire_refill", "test_dr11_",
+              "test_system_write_through")
 
 TEST_PATTERN = re.compile(r"^@cocotb\.test\(.*\)\s*\nasync def (test_\w+)\(", re.MULTILINE)
 
@@ -80,7 +84,9 @@ def all_tests():
 
 
 def ordered(names):
-    return sorted(names, key=lambda name: (not name.startswith(LONG_FIRST), name))
+    def rank(name):
+        return next((index for index, prefix in enumerate(LONG_FIRST) if name.startswith(prefix)), len(LONG_FIRST))
+    return sorted(names, key=lambda name: (rank(name), name))
 
 
 def known_failures():
