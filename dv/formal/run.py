@@ -17,35 +17,36 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 
-# Name, .sby file, task, what kind of proof it is; the longest go first
+# Name, .sby file, task, what kind of proof it is, longest first by the
+# times of a two-core run, so the last proofs to start are short
 PROOFS = [
     ("scope_bound", "scope.sby", "bound", "bounded (abc bmc3, depth 32)"),
     ("xbar_rsp_port_small", "xbar_rsp_port.sby", "small", "unbounded (abc pdr)"),
     ("scope_fair", "scope.sby", "fair", "unbounded (abc pdr)"),
-    ("scope_safety", "scope.sby", "safety", "unbounded (abc pdr)"),
-    ("scope_cover", "scope.sby", "cover", "cover, depth 16"),
-    ("xbar_rsp_port_cover", "xbar_rsp_port.sby", "cover", "cover, depth 16"),
-    ("l2_pipe_replay", "l2_pipe_replay.sby", "induct", "unbounded (smtbmc k-induction, depth 4)"),
-    ("l2_pipe_replay_cover", "l2_pipe_replay.sby", "cover", "cover, depth 24"),
-    ("l1_mshr", "l1_mshr.sby", "prove", "unbounded (abc pdr)"),
-    ("l2_mshr", "l2_mshr.sby", "prove", "unbounded (abc pdr)"),
     ("l2_mshr_bursts", "l2_mshr.sby", "bursts", "bounded (abc bmc3, depth 13)"),
-    ("sys_gen_progress_small", "sys_gen.sby", "progress_small", "bounded (abc bmc3, depth 64)"),
+    ("l1_mshr", "l1_mshr.sby", "prove", "unbounded (abc pdr)"),
     ("sys_gen_cover_small", "sys_gen.sby", "cover_small", "cover, depth 50"),
+    ("sys_gen_progress_small", "sys_gen.sby", "progress_small", "bounded (abc bmc3, depth 64)"),
     ("l2_wt_cover", "l2_wt.sby", "cover", "cover, depth 48"),
+    ("l2_mshr", "l2_mshr.sby", "prove", "unbounded (abc pdr)"),
+    ("scope_safety", "scope.sby", "safety", "unbounded (abc pdr)"),
     ("xbar_req_bank", "xbar_req_bank.sby", "prove", "unbounded (abc pdr)"),
-    ("l2_wt", "l2_wt.sby", "prove", "unbounded (smtbmc k-induction, depth 8)"),
-    ("xbar_req_bank_cover", "xbar_req_bank.sby", "cover", "cover, depth 16"),
-    ("l1_mshr_cover", "l1_mshr.sby", "cover", "cover, depth 24"),
     ("l2_mshr_cover", "l2_mshr.sby", "cover", "cover, depth 24"),
+    ("l2_pipe_replay", "l2_pipe_replay.sby", "induct", "unbounded (smtbmc k-induction, depth 4)"),
+    ("xbar_req_bank_cover", "xbar_req_bank.sby", "cover", "cover, depth 16"),
+    ("l2_pipe_replay_cover", "l2_pipe_replay.sby", "cover", "cover, depth 24"),
+    ("l2_wt", "l2_wt.sby", "prove", "unbounded (smtbmc k-induction, depth 8)"),
+    ("scope_cover", "scope.sby", "cover", "cover, depth 16"),
+    ("l1_mshr_cover", "l1_mshr.sby", "cover", "cover, depth 24"),
+    ("xbar_rsp_port_cover", "xbar_rsp_port.sby", "cover", "cover, depth 16"),
+    ("arb_age16", "arb.sby", "age16", "unbounded (abc pdr)"),
     ("fifo_depth3", "fifo.sby", "depth3", "unbounded (abc pdr)"),
     ("fifo_depth4", "fifo.sby", "depth4", "unbounded (abc pdr)"),
-    ("fifo_cover", "fifo.sby", "cover", "cover, depth 12"),
     ("arb_age3", "arb.sby", "age3", "unbounded (abc pdr)"),
-    ("arb_age16", "arb.sby", "age16", "unbounded (abc pdr)"),
-    ("arb_cover", "arb.sby", "cover", "cover, depth 24"),
     ("sys_gen_safety", "sys_gen.sby", "safety", "unbounded (smtbmc k-induction, depth 6)"),
     ("sys_gen_safety_small", "sys_gen.sby", "safety_small", "unbounded (smtbmc k-induction, depth 6)"),
+    ("fifo_cover", "fifo.sby", "cover", "cover, depth 12"),
+    ("arb_cover", "arb.sby", "cover", "cover, depth 24"),
 ]
 
 
