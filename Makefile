@@ -31,7 +31,8 @@ all: ci
 # The coverage target runs every unit suite and the top-level suite on
 # coverage builds, so it is the test step of CI as well. Every step runs even
 # when an earlier one failed, and is stopped after CI_STEP_LIMIT seconds. The
-# summary at the end gives each step's wall-clock time and result.
+# summary at the end gives each step's wall-clock time, CPU time (user and
+# system, all processes of the step) and result.
 CI_FIRST      := lint elab test-model formal
 CI_LAST       := mutants coverage
 CI_TIMES       = $(BUILD)/ci/times.tsv
@@ -40,25 +41,29 @@ CI_STEP_LIMIT ?= 5400
 ci:
 	@mkdir -p $(BUILD)/ci
 	@rm -f $(CI_TIMES)
-	@start=$$(date +%s); status=0; \
+	@start=$$(date +%s); status=0; cpu_total=0; \
 	$(MAKE) -k -j$(words $(CI_FIRST)) $(addprefix ci-step-,$(CI_FIRST)) || status=1; \
 	$(MAKE) -k $(addprefix ci-step-,$(CI_LAST)) || status=1; \
-	echo; echo "CI steps, wall-clock seconds ($(CI_FIRST) side by side, then the rest; JOBS=$(JOBS))"; \
+	echo; echo "CI steps, seconds ($(CI_FIRST) side by side, then the rest; JOBS=$(JOBS))"; \
+	printf '  %-12s %7s %7s  %s\n' step wall cpu result; \
 	for step in $(CI_FIRST) $(CI_LAST); do \
 	  line=$$(grep "^$$step	" $(CI_TIMES) || true); \
-	  if [ -z "$$line" ]; then printf '  %-12s %7s  %s\n' $$step - "not run"; status=1; continue; fi; \
-	  seconds=$$(echo "$$line" | cut -f2); code=$$(echo "$$line" | cut -f3); \
+	  if [ -z "$$line" ]; then printf '  %-12s %7s %7s  %s\n' $$step - - "not run"; status=1; continue; fi; \
+	  seconds=$$(echo "$$line" | cut -f2); code=$$(echo "$$line" | cut -f3); cpu=$$(echo "$$line" | cut -f4); \
+	  cpu_total=$$(( cpu_total + cpu )); \
 	  case $$code in 0) result=pass;; 124) result="FAIL (stopped at $(CI_STEP_LIMIT) s)"; status=1;; \
 	    *) result="FAIL (exit $$code)"; status=1;; esac; \
-	  printf '  %-12s %7s  %s\n' $$step $$seconds "$$result"; \
+	  printf '  %-12s %7s %7s  %s\n' $$step $$seconds $$cpu "$$result"; \
 	done; \
-	printf '  %-12s %7s  %s\n' total $$(( $$(date +%s) - start )) $$([ $$status -eq 0 ] && echo pass || echo FAIL); \
+	printf '  %-12s %7s %7s  %s\n' total $$(( $$(date +%s) - start )) $$cpu_total \
+	  $$([ $$status -eq 0 ] && echo pass || echo FAIL); \
 	exit $$status
 
 ci-step-%:
 	@start=$$(date +%s); code=0; \
-	timeout $(CI_STEP_LIMIT) $(MAKE) $* || code=$$?; \
-	printf '%s\t%s\t%s\n' $* $$(( $$(date +%s) - start )) $$code >> $(CI_TIMES); \
+	/usr/bin/time -q -o $(BUILD)/ci/$*.cpu -f '%U %S' timeout $(CI_STEP_LIMIT) $(MAKE) $* || code=$$?; \
+	cpu=$$(tail -n 1 $(BUILD)/ci/$*.cpu | awk '{ printf "%d", $$1 + $$2 }'); \
+	printf '%s\t%s\t%s\t%s\n' $* $$(( $$(date +%s) - start )) $$code $${cpu:-0} >> $(CI_TIMES); \
 	exit $$code
 
 help:
