@@ -7,7 +7,8 @@ same state, full queues, and errors and resets in mid-operation. Each fault
 below was shown with a failing case, and the plan was fixed before the RTL was
 written. The protocol models found one more fault, and a second reading of
 the plan produced the cases in the last table. The last column names the test
-or run that covers each fix. 
+or run that covers each fix.
+
 Findings on the first plan
 --------------------------
 
@@ -58,8 +59,8 @@ Findings on the first plan
        answers within four cycles unless another warp's answer is picked
        ahead of it.
      - ``test_dr04_fence_latency_with_pending_load``,
-       ``test_target_fence_latency``, ``test_response_fairness`` (L1 unit
-       suite)
+       ``test_target_fence_latency`` and the L1 unit test
+       ``test_response_fairness``
    * - 5
      - An atomic forwarded from a stale held sector and lost an acknowledged
        store, and the line hazard made same-sector atomics replay (about 0.17
@@ -73,14 +74,15 @@ Findings on the first plan
      - timing
      - One-word loop register, dual-path FP32 adder with compound rounding,
        merge after the loop. The ALU is synthesized alone first.
-     - ``make synth SYN_DESIGN=rl_l2_atom``: the loop arrives at 1,653 ps
-       (+1,454 ps slack) before placement
+     - ``make synth SYN_DESIGN=rl_l2_atom``, where the loop arrives at
+       1,653 ps with +1,454 ps of slack before placement
    * - 7
      - The scrubber used only idle slots, so a bank kept busy by spinning
        atomics hung the generation advance after 15 system acquires.
      - hang
      - The scrubber takes priority at P0 while an advance waits for it.
-     - ``test_dr07_scrub_priority``; bank unit test ``test_scrub_urgent_busy_bank``
+     - ``test_dr07_scrub_priority`` and the bank unit test
+       ``test_scrub_urgent_busy_bank``
    * - 8
      - A store hits way 15 of a set whose other ways are pinned, and a miss
        one cycle behind reads stale clean state, takes way 15 as a clean
@@ -143,7 +145,8 @@ The protocol models found one more fault, which no reading had reported.
      - ordering violation
      - A device or system acquire fence waits until its warp's older loads
        have been granted, then clears the L1.
-     - ``scope_acq_loads`` model run; ``test_mp_acquire_fence_older_load``
+     - The ``scope_acq_loads`` model run and
+       ``test_mp_acquire_fence_older_load``
 
 Cases from a second reading of the plan
 ---------------------------------------
@@ -170,7 +173,7 @@ model note).
      - ordering violation
      - Every release waits for its warp's older store acknowledgments and
        load grants, whatever its scope.
-     - ``test_mp_wg_device_chain``, ``scope_wg_release`` model run
+     - ``test_mp_wg_device_chain`` and the ``scope_wg_release`` model run
    * - R2
      - A system acquire clears the L1 and advances the L1 epoch before the L2
        generation advances. Another warp refills the L1 from the
@@ -178,15 +181,16 @@ model note).
      - data corruption
      - A system acquire advances the generation in all banks first, then
        clears the L1 and makes pending MSHRs stale, then responds.
-     - ``scope_sys_order`` model run; ``test_system_acquire_refill_race``
+     - The ``scope_sys_order`` model run and
+       ``test_system_acquire_refill_race``
    * - R3
      - A slow host fill installs generation 3 behind a finished sweep. After
        the counter wraps back to 3 the old line hits as current.
      - data corruption
      - A value is reused only after a complete sweep that started after it
        retired and after the last holder finished installing.
-     - ``scope_gen_reuse`` model run; ``test_generation_wrap_late_fill``;
-       system unit test ``test_reuse_late_holder``
+     - The ``scope_gen_reuse`` model run, ``test_generation_wrap_late_fill``
+       and the system unit test ``test_reuse_late_holder``
    * - R4
      - A load that merges into an older L1 MSHR overwrites the warp's record
        of a younger queued load, so a device store-release completes while
@@ -194,16 +198,16 @@ model note).
      - ordering violation
      - The record is replaced only by a younger position and cleared once
        granted.
-     - ``test_lb_merged_load``, ``scope_load_record`` model run
+     - ``test_lb_merged_load`` and the ``scope_load_record`` model run
    * - R5
-     - Atomics to word 0, word 1 and word 0 of one sector on consecutive
-       cycles: the third takes the second's word 1 result or loses the
-       first's update. A 32-bit atomic followed by an overlapping 64-bit one
-       fails the same way.
+     - Atomics to word 0, word 1 and word 0 of one sector arrive on
+       consecutive cycles, and the third takes the second's word 1 result or
+       loses the first's update. A 32-bit atomic followed by an overlapping
+       64-bit one fails the same way.
      - data corruption
-     - Forward only when word address and size match; any other atomic to a
-       sector with an older atomic in flight replays.
-     - ``pipe_words_fwd`` and ``pipe_sizes_fwd`` model runs;
+     - Forward only when word address and size both match. Any other atomic
+       to a sector with an older atomic in P3 to P5 replays.
+     - The ``pipe_words_fwd`` and ``pipe_sizes_fwd`` model runs and
        ``test_atomic_mixed_words``
    * - R6
      - Software disables the host window while CUs keep polling host flags.
