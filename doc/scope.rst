@@ -313,8 +313,9 @@ done may come in the cycle of the request. A held response beat is served
 before a waiting fence, because it stalls every response of the tile, but not
 right after another held beat while a fence waits. Back-to-back system-scope
 load-acquires therefore let a waiting fence have every other advance. Among
-waiting fences the advance goes round robin, as the fence answers do. Until
-the system-scope unit exists the top answers every request at once.
+waiting fences the advance goes round robin, as the fence answers do. The
+system-scope unit (``rl_sys``) answers a request once the advance it joined
+has reached every bank (see the system-scope note, Generation advances).
 
 Release wait
 ------------
