@@ -467,6 +467,9 @@ from stalling. The hold is released after a random 150 to 450 cycles (300 to
    * - ``test_target_fence_latency``, ``test_dr04_fence_latency_with_pending_load``
      - The fence latency target below, and design-review finding 4 with an
        older load missing to DRAM at 200 cycles in every trial
+   * - ``test_target_fence_latency_warps``
+     - The fence latency target with release fences of several warps of one
+       CU whose last acknowledgments leave the port in neighbouring cycles
 
 The fence latency target is measured with every response port at least 75%
 busy with loads of other warps. In each trial a warp sends one to four stores,
@@ -482,6 +485,80 @@ it has answered or its line has been read from DRAM by the cycle of the last
 acknowledgment. ``test_target_fence_latency`` records the worst delay as an
 upper-bound target figure once 500 trials were counted, and the log also shows
 how often each delay occurred.
+
+``test_target_fence_latency_warps`` measures the same figure when several
+warps of one CU release at about the same time. In each of 150 rounds every CU
+runs one burst of two to eight warps. Each warp sends one to three one-beat
+stores and then a device release fence. In half of the bursts all stores go to
+one bank, and the requests are sent all stores first, warp by warp or
+interleaved, so the last acknowledgments of different warps leave the port in
+neighbouring cycles. Four fences in ten are held back for 4 to 28 cycles and
+reach the port around the time their acknowledgments return. Each burst draws
+the other traffic of its CU from four kinds: none, the load stream of the test
+above, rival fences (three to six warps that send release fences without older
+stores back to back), or both. Trials are counted as above, and there are no
+trial loads.
+
+A trial is grouped by what its fence waited for after the acknowledgment, as
+far as the ports show. The fence table can pick the fence in the next cycle at
+the earliest, and its answer then reaches the CU two cycles later. An answer of
+another warp that arrives from that cycle on and before the fence's own
+therefore means that its pick followed another warp's. A fence accepted less
+than four cycles before its acknowledgment may still be in the tile's
+three-beat request queue, and so may one that had a request waiting for ready
+behind it and fewer than three later requests of its CU accepted by then.
+These are counted as still on their way. The test fails when any trial takes
+more than four cycles, when fewer than 500 trials are counted or when fewer
+than 100 fences were picked behind another warp's answer. It records its worst
+delay under a figure of its own, which the run summary prints after the four
+targets.
+
+On seed 604 it counted 2,790 trials, and the worst took 17 cycles, so the test
+is listed as a known failure. The table gives how often each delay occurred,
+in cycles, with the share of cycles in which the CU response port was busy
+during the bursts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Other traffic
+     - Own pick
+     - Pick behind another warp's
+     - Still on its way
+   * - None (32% busy)
+     - 3: 647, 4: 9
+     - 4: 3, 5: 1, 6: 3
+     - 3: 39, 4: 3
+   * - Loads (84% busy)
+     - 3: 725, 4: 17
+     - 4: 3, 5: 2
+     - 3: 16, 4: 6, 5: 11, 6: 5, 8: 3, 9: 1, 10: 2, 12: 3, 13 to 17: 1 each
+   * - Rival fences (74% busy)
+     - 3: 130, 4: 94
+     - 4: 55, 5: 83, 6: 27, 7: 57, 8: 52, 9: 15, 10: 26, 11: 15, 12: 4,
+       13: 4, 14: 2
+     - 3: 10, 4: 4, 5: 4, 6: 2, 7: 2, 10: 2, 11: 1
+   * - Loads and rival fences (89% busy)
+     - 3: 459, 4: 91
+     - 4: 52, 5: 36, 6: 8, 7: 4, 8: 1
+     - 3: 19, 4: 11, 5: 9, 6: 3, 8: 2, 9: 1, 13: 1
+
+Every fence that had the pick to itself answered within four cycles. Of the
+453 fences picked behind another warp's answer, 340 took longer, up to 14
+cycles with eight answers of other warps ahead of it. That matches the scope
+engine note, where each answer picked ahead adds a cycle and a refusal of the
+slot can add one more. Without rival fences the worst of this group was 6
+cycles. For example, with no other traffic on CU 0, the last acknowledgments
+of warps 23, 20, 18 and 3 left the port in cycles 6457 to 6460. The answers of
+warps 20 and 23 followed in cycles 6461 and 6462, a store acknowledgment of
+warp 16 took cycle 6463, and warp 3 answered in cycle 6464, ahead of warp 18.
+Warp 18's fence answered in cycle 6465, six cycles after its acknowledgment.
+
+The longest waits of all came from fences still on their way while loads
+streamed. A fence accepted in cycle 15887 on CU 3, one cycle before its
+acknowledgment, answered in cycle 15905. A request beat of that CU waited for
+ready in 13 of the 17 cycles from the acknowledgment to the answer, while load
+data filled the response port.
 
 L1 hits across releases
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,5 +1,6 @@
 """Rillet-L2 memory-ordering tests."""
 
+from bisect import bisect_left
 from collections import Counter
 from dataclasses import dataclass
 
@@ -7,7 +8,7 @@ import cocotb
 from cocotb.triggers import Event, RisingEdge
 
 from rl_env import INIT_CYCLES, Env, blocks_warp, fence, line_of, load, record_figure, store
-from rl_types import LINE_BYTES, N_BANK, N_CU, SECTOR_BYTES, Scope, Sem, bank_of
+from rl_types import LINE_BYTES, N_BANK, N_CU, SECTOR_BYTES, Op, Scope, Sem, bank_of
 from test_system import WriteThroughs
 
 WORD_BYTES = 4
@@ -40,6 +41,18 @@ FENCE_LATENCY_LIMIT = 4
 STREAM_BUSY = 75
 MIN_COUNTED = 500
 POLL_LIMIT = 2000
+
+# Release fences of several warps of one CU
+BURST_WARPS = (2, 8)
+BURST_ROUNDS = 150
+BURST_ORDERS = ("stores first", "warp by warp", "mixed")
+BURST_TRAFFIC = ("none", "loads", "fences", "loads and fences")
+LATE_FENCE_SHARE = 0.4
+LATE_FENCE_DELAY = (4, 28)
+RIVAL_WARPS = tuple(range(24, 32))
+# Beats of the tile's request queue, which a fence passes before its table
+REQUEST_QUEUE_BEATS = 3
+MIN_BEHIND = 100
 
 
 # Words and requests
@@ -1322,7 +1335,7 @@ async def test_mp_acquire_fence_older_load(dut):
 # Acquire while a fill is in flight
 
 
-async def stream_loads(env, rng, cu, lines, warps, stop, depth=2):
+async def stream_loads(env, rng, cu, lines, warps, stop, depth=2, issued=None):
     """Keep the CU's response port busy with loads of resident lines from other warps: device
     loads that cross the crossbar and workgroup loads that hit the L1."""
     waiting = []
@@ -1331,6 +1344,8 @@ async def stream_loads(env, rng, cu, lines, warps, stop, depth=2):
         while len(waiting) < depth:
             scope = rng.choice((Scope.WG, Scope.DEVICE))
             waiting.append(env.submit(cu, load(rng.choice(warps), rng.choice(lines), scope=scope)))
+            if issued is not None:
+                issued.append(waiting[-1])
         await RisingEdge(env.dut.clk)
 
 
@@ -1537,3 +1552,264 @@ async def test_target_fence_latency(dut):
 @cocotb.test()
 async def test_dr04_fence_latency_with_pending_load(dut):
     await fence_latency(dut, 602, "fence latency with a pending load", 200, load_share=1.0, rounds=40)
+
+
+
+# Release fences of several warps finishing together
+
+
+class RequestStalls:
+    """Cycles in which a request beat of each CU waited for ready."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = [[] for _ in range(N_CU)]
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            valid = dut.cu_req_valid.value.to_unsigned()
+            ready = dut.cu_req_ready.value.to_unsigned()
+            for cu in range(N_CU):
+                if valid >> cu & 1 and not ready >> cu & 1:
+                    self.cycles[cu].append(self.env.cycle)
+
+    def between(self, cu, first, last):
+        cycles = self.cycles[cu]
+        index = bisect_left(cycles, first)
+        return index < len(cycles) and cycles[index] <= last
+
+
+async def rival_fences(env, cu, warps, stop, issued):
+    """Release fences without older stores, back to back from each warp, so that answers of
+    other warps keep the fence slot busy."""
+
+    async def repeat(warp):
+        while not stop.is_set():
+            issue = env.submit(cu, fence(warp, Sem.RELEASE, Scope.DEVICE))
+            issued.append(issue)
+            await answer(issue, "rival release fence")
+
+    tasks = [cocotb.start_soon(repeat(warp)) for warp in warps]
+    for task in tasks:
+        await task
+
+
+class FenceBursts:
+    """Release fences of several warps of one CU whose last older acknowledgments come back in
+    neighbouring cycles. Trials are grouped by the other traffic of the CU and by what the fence
+    waited for after its acknowledgment, as far as the ports tell."""
+
+    WAITS = ("own pick", "pick behind another warp's", "fence still on its way")
+
+    def __init__(self, test, targets, stalls):
+        self.test = test
+        self.targets = targets
+        self.stalls = stalls
+        self.delays = {}
+        self.worst = {}
+        self.busy = Counter()
+        self.span = Counter()
+        self.rivals = Counter()
+        self.idle = 0
+        self.neighbours = 0
+
+    def _stores(self, warp, bank):
+        test = self.test
+        rng = test.rng
+        stores = []
+        for _ in range(rng.randint(1, 3)):
+            line = rng.choice(self.targets[bank if bank is not None else rng.randrange(N_BANK)])
+            word = Word(line, rng.randrange(LINE_BYTES // WORD_BYTES) * WORD_BYTES)
+            stores.append(word_store(warp, word, test.nonces.next(), rng.choice(SCOPES)))
+        return stores
+
+    def _order(self, plans):
+        """Requests of every warp in one submission order, each fence after its own stores."""
+        rng = self.test.rng
+        order = rng.choice(BURST_ORDERS)
+        if order == "stores first":
+            stores = [req for stores, _ in plans for req in stores]
+            rng.shuffle(stores)
+            fences = [release for _, release in plans]
+            rng.shuffle(fences)
+            return stores + fences
+        if order == "warp by warp":
+            return [req for stores, release in plans for req in stores + [release]]
+        pending = [stores + [release] for stores, release in plans]
+        requests = []
+        while pending:
+            queue = rng.choice(pending)
+            requests.append(queue.pop(0))
+            if not queue:
+                pending.remove(queue)
+        return requests
+
+    def _wait(self, cu, release, acked, done, accepted, answers):
+        """What the fence waited for after its last acknowledgment left the port at cycle acked.
+        Its table picks it in the next cycle at the earliest, and that answer is on the port two
+        cycles later, so an answer of another warp seen from then on was picked ahead of it."""
+        # A fence accepted in the last four cycles, or with requests waiting at the port behind
+        # it, may still be in the tile's request queue when its acknowledgment leaves
+        lead = acked - release.accept_cycle
+        later = sum(release.accept_cycle < cycle <= acked for cycle in accepted)
+        queued = later < REQUEST_QUEUE_BEATS and self.stalls.between(cu, release.accept_cycle + 1, acked)
+        if lead < 4 or queued:
+            return "fence still on its way", []
+        ahead = [cycle for cycle in answers if acked + 3 <= cycle < done]
+        return ("pick behind another warp's" if ahead else "own pick"), ahead
+
+    async def burst(self, cu, traffic, background, delay):
+        test = self.test
+        env = test.env
+        rng = test.rng
+        await env.cycles(delay)
+        busy_before = test.watch.busy[cu]
+        start = env.cycle
+        warps = rng.sample(range(RIVAL_WARPS[0]), rng.randint(*BURST_WARPS))
+        bank = rng.randrange(N_BANK) if rng.random() < 0.5 else None
+        plans = [(self._stores(warp, bank), fence(warp, Sem.RELEASE, Scope.DEVICE)) for warp in warps]
+
+        # Some fences go in late, around the time the acknowledgments come back
+        late = sorted((rng.randint(*LATE_FENCE_DELAY), index) for index in range(len(plans))
+                      if rng.random() < LATE_FENCE_SHARE)
+        held = {id(plans[index][1]) for _, index in late}
+        issues = {id(req): env.submit(cu, req) for req in self._order(plans) if id(req) not in held}
+        waited = 0
+        for cycles, index in late:
+            await env.cycles(cycles - waited)
+            waited = cycles
+            release = plans[index][1]
+            issues[id(release)] = env.submit(cu, release)
+        for stores, release in plans:
+            await answer(issues[id(release)], "release fence")
+            for req in stores:
+                await answer(issues[id(req)], "older store")
+        self.busy[traffic] += test.watch.busy[cu] - busy_before
+        self.span[traffic] += env.cycle - start
+
+        # Answer and last older acknowledgment of every fence
+        finished = []
+        for stores, release in plans:
+            acked = max(test.responses.cycle(issues[id(req)]) for req in stores)
+            finished.append((issues[id(release)], acked))
+        others = [issue for issue in background if issue.accept_cycle is not None]
+        accepted = [issue.accept_cycle for issue in list(issues.values()) + others]
+        fences = [release for release, _ in finished] + [issue for issue in others if issue.req.op == Op.FENCE]
+        answered = {id(issue): test.responses.cycle(issue) for issue in fences}
+        acks = [acked for _, acked in finished]
+        for issue in others:
+            if issue.req.op == Op.FENCE and answered[id(issue)] is not None:
+                self.rivals[answered[id(issue)] - issue.accept_cycle] += 1
+
+        for release, acked in finished:
+            warp = release.req.warp
+            done = answered[id(release)]
+            if done < acked:
+                test.fail(f"cu {cu} warp {warp}: release fence answered at cycle {done}, store at {acked}")
+                continue
+            if acked < release.accept_cycle:
+                self.idle += 1
+                continue
+            answers = [cycle for key, cycle in answered.items() if key != id(release) and cycle is not None]
+            wait, ahead = self._wait(cu, release, acked, done, accepted, answers)
+            self.neighbours += sum(abs(other - acked) <= 1 for other in acks) > 1
+            self.delays.setdefault((traffic, wait), Counter())[done - acked] += 1
+            worst = self.worst.get(wait)
+            if worst is None or done - acked > worst[0]:
+                self.worst[wait] = (done - acked, cu, warp, release.accept_cycle, acked, done, traffic, ahead)
+
+    def counted(self, traffic=None, wait=None):
+        return sum(sum(delays.values()) for (kind, why), delays in self.delays.items()
+                   if traffic in (None, kind) and wait in (None, why))
+
+    def worst_delay(self):
+        return max((worst[0] for worst in self.worst.values()), default=None)
+
+    def report(self, name):
+        log = self.test.env.dut._log
+        worst = self.worst_delay()
+        verdict = "PASS" if worst is not None and worst <= FENCE_LATENCY_LIMIT else "MISS"
+        log.info("%s: release fence completion after the last older store acknowledgment, worst %s cycles over "
+                 "%d trials (requirement at most %d cycles) %s", name, worst, self.counted(), FENCE_LATENCY_LIMIT,
+                 verdict)
+        for traffic in BURST_TRAFFIC:
+            busy = 100.0 * self.busy[traffic] / max(1, self.span[traffic])
+            log.info("  other traffic %s, CU response port busy %.0f%%:", traffic, busy)
+            for wait in self.WAITS:
+                delays = self.delays.get((traffic, wait), Counter())
+                log.info("    %s: %d trials, cycles %s", wait, sum(delays.values()),
+                         ", ".join(f"{delay}: {count}" for delay, count in sorted(delays.items())) or "none")
+        for wait in self.WAITS:
+            delays = Counter()
+            for (_, why), counts in self.delays.items():
+                if why == wait:
+                    delays.update(counts)
+            log.info("  any traffic, %s: %d trials, cycles %s", wait, sum(delays.values()),
+                     ", ".join(f"{delay}: {count}" for delay, count in sorted(delays.items())) or "none")
+        log.info("  last acknowledgment within a cycle of another warp's: %d trials", self.neighbours)
+        log.info("  release fences without older stores, acceptance to answer: cycles %s",
+                 ", ".join(f"{delay}: {count}" for delay, count in sorted(self.rivals.items())))
+        log.info("  not counted: %d with every store acknowledged before the fence was accepted", self.idle)
+        for wait in self.WAITS:
+            if wait in self.worst:
+                delay, cu, warp, accepted, acked, done, traffic, ahead = self.worst[wait]
+                log.info("  worst %s: %d cycles, cu %d warp %d, fence accepted at cycle %d, acknowledgment at %d, "
+                         "answer at %d, other traffic %s, answers of other warps ahead of it at %s", wait, delay, cu,
+                         warp, accepted, acked, done, traffic, ", ".join(map(str, sorted(ahead))) or "none")
+        return worst
+
+
+@cocotb.test()
+async def test_target_fence_latency_warps(dut):
+    name = "fence latency, several warps"
+    env = await setup(dut, 604, latency=40)
+    test = Directed(env, 0xF4)
+    rng = test.rng
+    env.set_axi_pauses(0.02)
+    resident = [line for bank in range(N_BANK) for line in test.lines.take(bank, 16)]
+    await warm(env, resident)
+    await warm(env, resident, scope=Scope.WG)
+    targets = {bank: test.lines.take(bank, 8) for bank in range(N_BANK)}
+    await warm(env, [line for lines in targets.values() for line in lines])
+
+    # Every round runs one burst on each CU, with a random kind of other traffic
+    figure = FenceBursts(test, targets, RequestStalls(env))
+    for _ in range(BURST_ROUNDS):
+        stop = Event()
+        streams = []
+        bursts = []
+        for cu in range(N_CU):
+            traffic = rng.choice(BURST_TRAFFIC)
+            background = []
+            if "loads" in traffic:
+                streams.append(cocotb.start_soon(stream_loads(env, rng, cu, resident, range(40, 48), stop, depth=4,
+                                                              issued=background)))
+            if "fences" in traffic:
+                warps = rng.sample(RIVAL_WARPS, rng.randint(3, 6))
+                streams.append(cocotb.start_soon(rival_fences(env, cu, warps, stop, background)))
+            delay = 0 if traffic == "none" else rng.randint(5, 20)
+            bursts.append(cocotb.start_soon(figure.burst(cu, traffic, background, delay)))
+        for burst in bursts:
+            await burst
+        stop.set()
+        for stream in streams:
+            await stream
+        await env.drain()
+    await env.finish()
+
+    worst = figure.report(name)
+    test.report(name)
+    if worst is not None and figure.counted() >= MIN_COUNTED:
+        record_figure("Release fence latency, several warps of one CU (worst)", worst, FENCE_LATENCY_LIMIT,
+                      "cycles", bound="at most")
+    assert figure.counted() >= MIN_COUNTED, f"{name}: only {figure.counted()} trials could be counted"
+    behind = figure.counted(wait="pick behind another warp's")
+    assert behind >= MIN_BEHIND, f"{name}: only {behind} fences were picked behind another warp's answer"
+    wait, (delay, cu, warp, accepted, acked, done, traffic, _) = max(figure.worst.items(), key=lambda item: item[1][0])
+    assert delay <= FENCE_LATENCY_LIMIT, (
+        f"{name}: cu {cu} warp {warp} release fence accepted at cycle {accepted} answered at cycle {done}, "
+        f"{delay} cycles after its last older store acknowledgment at cycle {acked} ({wait}, other traffic "
+        f"{traffic}), the limit is {FENCE_LATENCY_LIMIT}")
