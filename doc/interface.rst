@@ -341,6 +341,13 @@ Where requests meet
      - The missing bytes are fetched and merged, and the stored bytes are kept
    * - Atomics of any CUs to one word
      - Serialized, one chain of old values
+   * - Release fences of several warps of one CU whose conditions hold in the
+       same cycle
+     - Answered one per cycle on the CU port, the warps taken round robin. An
+       answer that waits behind answers of other warps takes one cycle more
+       for each, so the four-cycle fence latency holds only for a fence that
+       has the pick to itself (see the verification note, fence latency of
+       several warps)
    * - Requests meeting in a full queue
      - Wait; responses always drain, so nothing deadlocks
 

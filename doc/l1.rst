@@ -200,10 +200,12 @@ slot competes with it, a beat is therefore on the CU port at most three
 cycles after it was first offered (``test_response_fairness``, ``make
 unit-l1``). A line buffer head that also competes with crossbar beats waits
 in addition for its age limit. We let the slot win twice rather than once
-because a store acknowledgment is itself a crossbar beat: the slot cannot be
-refused in the two cycles after it, which keeps a fence that answers right
-behind another warp's answer within the four-cycle target (Scope engine
-note, Fences).
+because a store acknowledgment is itself a crossbar beat, so the slot cannot be
+refused in the two cycles after it. A fence that has the pick to itself then
+answers within the four-cycle target (Scope engine note, Fences). A fence
+whose answer waits behind other warps' answers takes a cycle more for each,
+and a refusal of the slot can add one more. With no other traffic the worst
+measured was 6 cycles (``test_target_fence_latency_warps``).
 
 Requests that meet on one line
 ------------------------------
