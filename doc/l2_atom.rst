@@ -146,11 +146,15 @@ Timing
 ------
 
 The loop runs from ``result_r`` through the forward multiplexer, the FP32 far
-path and the result select back to ``result_r``. We synthesize
-``rl_l2_atom`` alone with the project's ORFS configuration and constraints
-(see *Synthesis and timing*), naming it as the design and giving the flow a
-source list of the package and the three ALU files. OpenSTA then reads the
-netlist at the slow corner (RVT, SS).
+path and the result select back to ``result_r``. The figures below are from
+the current sources, synthesized alone with ``make synth
+SYN_DESIGN=rl_l2_atom`` (see *Synthesis and timing*). ``syn/report.py`` prints
+the worst path of the design and of the output ports, but not the loop, so we
+read the loop from the same netlist (``1_2_yosys.v``) and SDC with OpenSTA at
+the slow corner (RVT, SS), by hand. It is the worst path of ``report_checks``
+from the clock pins of every register, through the pins of ``u_fadd32``, to
+the data pins of every register. In the netlist ``result_r`` is named after
+the port it drives (``o_result[<bit>]$_DFF_P_``).
 
 .. list-table::
    :header-rows: 1
@@ -159,21 +163,23 @@ netlist at the slow corner (RVT, SS).
      - Arrival (ps)
      - Slack (ps)
    * - ``result_r`` to ``result_r`` through the FP32 adder (the loop)
-     - 1,653
-     - +1,454
+     - 1,652.6
+     - +1,453.5
    * - ``i_forward`` to ``result_r`` through the FP32 adder (worst path)
-     - 2,592
-     - +514
+     - 2,592.1
+     - +514.0
    * - ``i_forward`` to ``o_old``
-     - 1,153
-     - +1,035
+     - 1,152.8
+     - +1,034.7
 
 The worst path starts at an input because the constraints give every input
 937.5 ps of external delay. In the bank, ``i_forward`` and the operands come
 from P4 registers, and the array word comes from a macro with a registered
-read, so these inputs will arrive much earlier than that. The netlist has
-9,112 cells. These figures have no wire delay, so the margin has to be checked
-again after placement.
+read, so these inputs will arrive much earlier than that. The loop has 33 cells
+and the worst path 35. The netlist has 9,112 cells, no macro and no failing
+endpoint, and every figure matches the run on earlier sources. These
+figures have no wire delay, so the margin has to be checked again after
+placement.
 
 Integration
 -----------
@@ -211,13 +217,14 @@ The pipeline forwards only from the atomic right ahead. It never relies on the
 register keeping its value over an idle cycle, because by then the older
 atomic has written the array and the next one reads the array instead.
 
-We synthesize ``rl_l2_bank`` with the same flow and time the paths around
-the ALU at the slow corner. The loop is within 11 ps of the stand-alone run.
-The difference comes from mapping the adder inside a larger design, and the
-integration puts no logic in the loop. The array word is now the worst path
-of the pipeline. It starts at the row select of the data macro wrapper and
-passes the wrapper's 4:1 macro multiplexer and the sector and word
-multiplexers before the forward multiplexer.
+We synthesized ``rl_l2_bank`` with the same flow on earlier sources and
+timed the paths around the ALU at the slow corner. That run was not repeated
+on the current sources. The loop arrived about 11 ps later than in the
+stand-alone run. The difference comes from mapping the adder inside a larger
+design, and the integration puts no logic in the loop. In that run the array
+word was the worst path of the pipeline. It starts at the row select of the
+data macro wrapper and passes the wrapper's 4:1 macro multiplexer and the
+sector and word multiplexers before the forward multiplexer.
 
 .. list-table::
    :header-rows: 1

@@ -764,8 +764,13 @@ These figures are from ``make synth SYN_DESIGN=<unit>`` at the slow corner
 before placement. Every unit is synthesized alone, with its ports constrained
 as if they were the ports of the top. The ``rl_l1`` row is the tile after the
 changes below, and the ``rl_l2_bank`` row is the bank with the MSHR file
-described under L2 bank. The ``rl_xbar`` and ``rl_mem_mux`` rows were measured
-on earlier sources and were not repeated.
+described under L2 bank. The ``rl_xbar``, ``rl_mem_mux`` and ``rl_l2_atom``
+rows were measured on the current sources with ``make synth
+SYN_DESIGN=rl_xbar``, ``make synth SYN_DESIGN=rl_mem_mux`` and ``make synth
+SYN_DESIGN=rl_l2_atom``. Cells, macros and slack match the runs on earlier
+sources at the precision those were given, and none of the three has a
+failing endpoint. The ``rl_l1`` and ``rl_l2_bank`` rows were not repeated on
+the current sources.
 
 .. list-table::
    :header-rows: 1
@@ -790,6 +795,18 @@ on earlier sources and were not repeated.
      - 3,260
      - 0
      - 1032.1
+   * - ``rl_l2_atom``
+     - 9,112
+     - 0
+     - 514.0
+
+In the crossbar the worst path runs from a bank's response room
+(``i_bank_rsp_room``) through 17 cells into the count of a request queue in
+``u_req_bank``. In the port multiplexer it runs from ``i_aw_valid`` through 5
+cells to ``o_aw_ready``. In the atomic ALU it runs from ``i_forward`` through
+the FP32 adder into the result register, with 35 cells, and the loop from
+that register back to itself has +1,453.5 ps (see *Atomic ALU*). All three
+worst paths start at an input with the 30 % input delay.
 
 L2 bank
 ~~~~~~~
