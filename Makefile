@@ -184,8 +184,9 @@ synth:
 # and then the tile's blocks, each in a folder of its own under PNR_BUILD, up to
 # the flow's final report. Every block is tried; the target fails at the end if
 # any block failed its flow or its sign-off figures.
-PNR_BANK   = rl_l2_wt rl_l2_mshr rl_l2_pipe_front rl_l2_pipe_decide rl_l2_pipe_replay rl_l2_pipe_input rl_l2_pipe_data
-PNR_TILE   = rl_l1_check rl_scope rl_l1_lookup rl_l1_mshr rl_l1_fill rl_l1_rsp
+PNR_BANK   = rl_l2_wt rl_l2_mshr rl_l2_pipe_front rl_l2_pipe_decide rl_l2_pipe_replay rl_l2_pipe_input rl_l2_pipe_data \
+             rl_l2_pipe_stage
+PNR_TILE   = rl_l1_check rl_scope rl_l1_lookup rl_l1_mshr rl_l1_fill rl_l1_rsp rl_l1_xreq rl_l1_data
 PNR_DESIGN ?= $(PNR_BANK) $(PNR_TILE)
 PNR_BUILD  ?= $(BUILD)/pnr
 PNR_CORES  ?= 2

@@ -15,6 +15,8 @@ rtl/l1/rl_scope_order.sv
 rtl/l1/rl_scope_park.sv
 rtl/l1/rl_scope.sv
 rtl/l1/rl_l1_lookup.sv
+rtl/l1/rl_l1_xreq.sv
+rtl/l1/rl_l1_data.sv
 rtl/l1/rl_l1_core.sv
 rtl/l1/rl_l1.sv
 rtl/l2/rl_l2_pipe_pkg.sv
@@ -32,6 +34,7 @@ rtl/l2/rl_l2_pipe_replay.sv
 rtl/l2/rl_l2_pipe_data.sv
 rtl/l2/rl_l2_pipe_front.sv
 rtl/l2/rl_l2_pipe_decide.sv
+rtl/l2/rl_l2_pipe_stage.sv
 rtl/l2/rl_l2_pipe.sv
 rtl/l2/rl_l2_wt.sv
 rtl/l2/rl_l2_bank.sv

@@ -208,6 +208,6 @@ bind rl_l2_pipe rl_cover_bank u_cover (
     .i_victim          (o_wb_data),
     .i_wb_release_valid(i_wb_release_valid),
     .i_wb_release_idx  (i_wb_release_idx),
-    .i_p3              (p3_r),
+    .i_p3              (u_stage.p3_r),
     .i_gen             (i_gen)
 );

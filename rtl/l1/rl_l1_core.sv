@@ -1,7 +1,7 @@
 // L1 pipeline of one tile. The lookup stages decide every request and replay
-// against the tags and sector valid bits, and this module holds what their
-// decisions act on: the MSHR file, the crossbar request queue, the data array
-// with one macro per sector column, and the fill and response stages.
+// against the tags and sector valid bits, and this module connects them to
+// what their decisions act on: the MSHR file, the crossbar request queue
+// (rl_l1_xreq), the data array (rl_l1_data), and the fill and response stages.
 module rl_l1_core
   import rl_pkg::*;
 (
@@ -68,11 +68,6 @@ module rl_l1_core
   localparam int unsigned RSP_DEPTH = 4;
   localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned RSP_AGE_LIMIT = 8;
-  localparam int unsigned XQ_DEPTH = L1_XQ_DEPTH;
-  localparam int unsigned XQ_CNT_W = $clog2(XQ_DEPTH + 1);
-  localparam int unsigned XQ_W = $bits(xreq_t) + BANK_W;
-  localparam int unsigned ROW_W = L1_SET_W + L1_WAY_W;
-  localparam int unsigned RAM_ROWS = L1_SETS * L1_WAYS;
 
   // Lookup stages
   cu_req_t                               p1_req;
@@ -109,7 +104,6 @@ module rl_l1_core
   logic    [L1_MSHR_W-1:0]               mshr_free_idx;
   logic    [ L1_MSHRS-1:0]               mshr_active;
   logic    [ L1_MSHRS-1:0]               mshr_blocked;
-  logic                                  mshr_any_blocked;
   logic    [ L1_MSHRS-1:0][L1_SET_W-1:0] mshr_set;
   logic    [ L1_MSHRS-1:0][L1_WAY_W-1:0] mshr_way;
   logic    [ L1_MSHRS-1:0][N_SECTOR-1:0] mshr_pending;
@@ -126,17 +120,7 @@ module rl_l1_core
   logic                                  rep_take;
 
   // Crossbar request queue
-  logic                                  xq_push;
   logic                                  xq_full;
-  xreq_t                                 xq_req;
-  logic    [   BANK_W-1:0]               xq_bank;
-  logic    [     XQ_W-1:0]               xq_head;
-  logic                                  xq_empty;
-  logic                                  xq_pop;
-  // Fullness alone paces P1
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic    [ XQ_CNT_W-1:0]               xq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Fill stage
   logic                                  wr_valid;
@@ -186,7 +170,7 @@ module rl_l1_core
       .i_look_full    (look_full),
       .i_look_reserved(reserved),
       .i_mshr_free    (mshr_free),
-      .i_mshr_blocked (mshr_any_blocked),
+      .i_mshr_blocked (mshr_blocked),
       .o_p1_req       (p1_req),
       .o_p1_epoch     (p1_epoch),
       .o_p1_wg_load   (p1_wg_load),
@@ -263,81 +247,58 @@ module rl_l1_core
       .i_rep_take     (rep_take)
   );
 
-  assign mshr_any_blocked = |mshr_blocked;
-
-  // Crossbar request: a miss fetch, or the CU beat passed through
-  always_comb begin
-    xq_push             = do_alloc || do_forward;
-    xq_req              = '0;
-    xq_req.hdr.id.warp  = p1_req.hdr.warp;
-    xq_req.hdr.id.tag   = p1_req.hdr.tag;
-    xq_req.hdr.id.fill  = p1_wg_load;
-    xq_req.hdr.id.mshr  = p1_wg_load ? mshr_free_idx : '0;
-    xq_req.hdr.id.epoch = p1_wg_load ? 1'b0 : p1_epoch;
-    xq_req.hdr.op       = p1_req.hdr.op;
-    xq_req.hdr.aop      = p1_req.hdr.aop;
-    xq_req.hdr.asize    = p1_req.hdr.asize;
-    xq_req.hdr.scope    = p1_req.hdr.scope;
-    xq_req.hdr.sem      = p1_req.hdr.sem;
-    xq_req.hdr.laddr    = p1_laddr;
-    xq_req.hdr.sectors  = p1_wg_load ? missing : p1_req.hdr.sectors;
-    xq_req.last         = 1'b1;
-    if (p1_req.hdr.op != OP_LOAD) begin
-      xq_req.half = p1_req.half;
-      xq_req.last = p1_req.last;
-      xq_req.be   = p1_req.be;
-      xq_req.data = p1_req.data;
-    end
-    xq_bank = bank_of(p1_laddr);
-  end
-
-  rl_fifo #(
-      .WIDTH(XQ_W),
-      .DEPTH(XQ_DEPTH)
-  ) u_xreq_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (xq_push),
-      .i_data ({xq_bank, xq_req}),
-      .i_pop  (xq_pop),
-      .o_data (xq_head),
-      .o_empty(xq_empty),
-      .o_full (xq_full),
-      .o_count(xq_count)
+  // Crossbar request queue and the pipeline view for the scope engine
+  rl_l1_xreq u_xreq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_p1_req       (p1_req),
+      .i_p1_epoch     (p1_epoch),
+      .i_p1_wg_load   (p1_wg_load),
+      .i_p1_laddr     (p1_laddr),
+      .i_missing      (missing),
+      .i_alloc        (do_alloc),
+      .i_merge        (do_merge),
+      .i_forward      (do_forward),
+      .i_mshr_free_idx(mshr_free_idx),
+      .o_full         (xq_full),
+      .o_xreq_valid   (o_xreq_valid),
+      .o_xreq_bank    (o_xreq_bank),
+      .o_xreq         (o_xreq),
+      .i_xreq_ready   (i_xreq_ready),
+      .i_beat_valid   (xrsp_rsp_valid),
+      .i_beat_warp    (xrsp_rsp.warp),
+      .i_beat_tag     (xrsp_rsp.tag),
+      .i_beat_last    (xrsp_rsp.last),
+      .i_beat_take    (xrsp_rsp_take),
+      .o_push         (o_push),
+      .o_push_bank    (o_push_bank),
+      .o_load_queued  (o_load_queued),
+      .o_load_merged  (o_load_merged),
+      .o_load_warp    (o_load_warp),
+      .o_alloc        (o_alloc),
+      .o_alloc_idx    (o_alloc_idx),
+      .o_beat_valid   (o_beat_valid),
+      .o_beat_warp    (o_beat_warp),
+      .o_beat_tag     (o_beat_tag),
+      .o_beat_last    (o_beat_last),
+      .o_beat_take    (o_beat_take)
   );
 
-  assign o_xreq_valid = !xq_empty;
-  assign {o_xreq_bank, o_xreq} = xq_head;
-  assign xq_pop = o_xreq_valid && i_xreq_ready[o_xreq_bank];
-
-  // Data array, one single-port macro per sector column, row {set, way}
-  for (genvar column = 0; column < N_SECTOR; column++) begin : g_column
-    logic             col_write;
-    logic             col_read;
-    logic [ROW_W-1:0] col_row;
-
-    assign col_write = wr_valid && wr_sectors[column];
-    assign col_read  = read_valid && read_sectors[column];
-    assign col_row   = col_write ? {wr_set, wr_way} : {read_set, read_way};
-
-    rl_ram_sp #(
-        .DEPTH(RAM_ROWS),
-        .WIDTH(SECTOR_W)
-    ) u_data (
-        .i_clk  (i_clk),
-        .i_ce   (col_write || col_read),
-        .i_we   (col_write),
-        .i_addr (col_row),
-        .i_wdata(wr_data[column]),
-        .o_rdata(ram_rdata[column])
-    );
-
-`ifndef SYNTHESIS
-    a_port_conflict :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(col_write && col_read))
-    else $error("rl_l1_core: read and write on one data column");
-`endif
-  end
+  // Data array
+  rl_l1_data u_data (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_read        (read_valid),
+      .i_read_set    (read_set),
+      .i_read_way    (read_way),
+      .i_read_sectors(read_sectors),
+      .o_rdata       (ram_rdata),
+      .i_wr_valid    (wr_valid),
+      .i_wr_set      (wr_set),
+      .i_wr_way      (wr_way),
+      .i_wr_sectors  (wr_sectors),
+      .i_wr_data     (wr_data)
+  );
 
   rl_l1_fill u_fill (
       .i_clk         (i_clk),
@@ -394,30 +355,7 @@ module rl_l1_core
       .o_cu_rsp_epoch(o_cu_rsp_epoch)
   );
 
-  // Pipeline view for the scope engine
-  assign o_push        = xq_push && xq_req.last;
-  assign o_push_bank   = xq_bank;
-  assign o_load_queued = do_alloc || (do_forward && p1_req.hdr.op == OP_LOAD);
-  assign o_load_merged = do_merge;
-  assign o_load_warp   = p1_req.hdr.warp;
-  assign o_alloc       = do_alloc;
-  assign o_alloc_idx   = mshr_free_idx;
-  assign o_beat_valid  = xrsp_rsp_valid;
-  assign o_beat_warp   = xrsp_rsp.warp;
-  assign o_beat_tag    = xrsp_rsp.tag;
-  assign o_beat_last   = xrsp_rsp.last;
-  assign o_beat_take   = xrsp_rsp_take;
-
 `ifndef SYNTHESIS
-  a_xreq_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_xreq_valid && !i_xreq_ready[o_xreq_bank] |=> o_xreq_valid && $stable(
-      o_xreq
-  ) && $stable(
-      o_xreq_bank
-  ))
-  else $error("rl_l1_core: crossbar request changed before it was accepted");
-
   a_line_buffer_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rsp_count) <= RSP_DEPTH)
   else $error("rl_l1_core: line buffer over its depth");

@@ -50,7 +50,7 @@ module rl_l1_lookup
     input  logic                i_look_full,
     input  logic [ L1_WAYS-1:0] i_look_reserved,
     input  logic                i_mshr_free,
-    input  logic                i_mshr_blocked,
+    input  logic [L1_MSHRS-1:0] i_mshr_blocked,
 
     // P1 request and its decision
     output cu_req_t                 o_p1_req,
@@ -413,7 +413,7 @@ module rl_l1_lookup
     // Only one MSHR of the tile may be blocked. A second one's fill could stall
     // the response port in front of the fill that unblocks the first.
     p1_stall = p1_alloc_try && (i_look_full || !i_mshr_free || !way_ok
-                                || (i_look_busy && i_mshr_blocked));
+                                || (i_look_busy && (|i_mshr_blocked)));
     p1_park = p1_valid_r && p1_stall;
     p1_hold = p1_valid_r && !p1_stall
            && ((p1_read && read_conflict) || ((p1_alloc_try || p1_forward) && i_xq_full));

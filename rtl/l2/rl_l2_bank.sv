@@ -92,7 +92,6 @@ module rl_l2_bank
   logic                          wb_release_valid;
   logic        [    L2_WB_W-1:0] wb_release_idx;
   logic                          mshr_window_busy;
-  logic                          pipe_window_busy;
   logic                          wt_busy;
   logic                          wt_push_valid;
   l2_wt_req_t                    wt_push;
@@ -146,7 +145,9 @@ module rl_l2_bank
       .i_window_limit        (i_window_limit),
       .i_window_enable       (i_window_enable),
       .i_window_hold         (i_window_hold),
-      .o_window_busy         (pipe_window_busy),
+      .i_mshr_window_busy    (mshr_window_busy),
+      .i_wt_busy             (wt_busy),
+      .o_window_busy         (o_window_busy),
       .i_gen                 (i_gen),
       .i_sweep_start         (i_sweep_start),
       .i_scrub_urgent        (i_scrub_urgent),
@@ -245,8 +246,6 @@ module rl_l2_bank
       .o_err_valid   (o_wt_err_valid),
       .o_err         (o_wt_err)
   );
-
-  assign o_window_busy = pipe_window_busy || mshr_window_busy || wt_busy;
 
 `ifndef SYNTHESIS
   a_fill_done_after_accept :

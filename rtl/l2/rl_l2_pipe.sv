@@ -1,8 +1,9 @@
 // Tag pipeline of one L2 bank. The front (rl_l2_pipe_front) runs P0 and P1,
 // the decision (rl_l2_pipe_decide) runs P2, and P3 to P5 live in
-// rl_l2_pipe_data. We keep the stage registers, the tag array, the LRU bits
-// and the window kind and generation of every MSHR here, and write tag state
-// at P4, once a store's byte-valid row is known.
+// rl_l2_pipe_data. The stage registers, the tag array, the LRU bits and the
+// window kind and generation of every MSHR sit in rl_l2_pipe_stage, which
+// writes tag state at P4, once a store's byte-valid row is known. This module
+// only connects them.
 module rl_l2_pipe
   import rl_pkg::*;
   import rl_l2_pipe_pkg::*;
@@ -53,6 +54,10 @@ module rl_l2_pipe
     input  logic        [    LADDR_W-1:0] i_window_limit,
     input  logic                          i_window_enable,
     input  logic                          i_window_hold,
+    // Window passes held by the MSHR file and the write-through unit, and
+    // the bank's total
+    input  logic                          i_mshr_window_busy,
+    input  logic                          i_wt_busy,
     output logic                          o_window_busy,
     input  logic        [   L2_GEN_W-1:0] i_gen,
     input  logic                          i_sweep_start,
@@ -68,10 +73,6 @@ module rl_l2_pipe
     input  l2_wt_ack_t                    i_wt_ack,
     output logic                          o_wt_ack_take
 );
-
-  // Initialization walk
-  logic                          init_done_r;
-  logic       [    L2_SET_W-1:0] init_set_r;
 
   // Credits toward each tile's response queue
   logic       [        N_CU-1:0] credit_one;
@@ -90,7 +91,9 @@ module rl_l2_pipe
   logic                          rq_pick_follow;
   logic                          rq_pick_slot_ok;
   logic                          rq_take;
+  logic                          rq_p1_valid;
   logic                          rq_upd_valid;
+  logic                          rq_upd_new;
   logic                          rq_upd_done;
   logic       [L2_PAYLOAD_W-1:0] pl_rd_idx;
   logic       [      LINE_W-1:0] pl_rd_data;
@@ -106,73 +109,100 @@ module rl_l2_pipe
   l2_issue_t                     issue;
 
   // P1
-  l2_issue_t                     p1_r;
+  l2_issue_t                     p1;
   logic       [   TAG_ROW_W-1:0] tag_rdata;
-  l2_way_t                       p1_ways         [ L2_WAYS];
+  l2_way_t                       p1_ways         [L2_WAYS];
   logic       [     L2_WAYS-1:0] p1_tag_match;
   logic       [     N_OLDER-1:0] p1_same_set;
   logic       [     N_OLDER-1:0] p1_same_line;
   logic                          p1_window;
 
   // P2
-  l2_issue_t                     p2_r;
-  l2_way_t                       p2_ways_r       [ L2_WAYS];
-  logic       [     L2_WAYS-1:0] p2_tag_match_r;
-  logic       [      PLRU_W-1:0] p2_lru_r;
-  logic                          p2_cam_hit_r;
-  logic       [     N_OLDER-1:0] p2_same_set_r;
-  logic       [     N_OLDER-1:0] p2_same_line_r;
-  logic                          p2_window_r;
+  l2_issue_t                     p2;
+  l2_way_t                       p2_ways         [L2_WAYS];
+  logic       [     L2_WAYS-1:0] p2_tag_match;
+  logic       [      PLRU_W-1:0] p2_lru;
+  logic                          p2_cam_hit;
+  logic       [     N_OLDER-1:0] p2_same_set;
+  logic       [     N_OLDER-1:0] p2_same_line;
+  logic                          p2_window;
   logic                          mshr_installed;
+  logic                          mshr_window;
+  logic       [    L2_GEN_W-1:0] mshr_gen;
   logic                          mshr_release;
   l2_pass_t                      decide;
 
   // P3 to P6
-  l2_pass_t                      p3_r;
-  l2_pass_t                      p4_r;
-  l2_pass_t                      p5_r;
+  l2_pass_t                      p3;
+  l2_pass_t                      p4;
+  l2_pass_t                      p5;
   l2_way_t                       p4_state;
-  l2_way_t                       p5_state_r;
-  l2_tag_wr_t                    p6_r;
-
-  // Tag array write port
-  logic                          tag_we;
-  logic       [    L2_SET_W-1:0] tag_waddr;
-  logic       [   TAG_ROW_W-1:0] tag_wdata;
-  logic       [   TAG_ROW_W-1:0] tag_wmask;
-  logic       [     L2_WAYS-1:0] p4_ways;
-
-  // LRU
-  logic       [      PLRU_W-1:0] lru_r           [ L2_SETS];
-
-  // MSHRs whose fill is installed but which still hold their way
-  logic       [    L2_MSHRS-1:0] installed_r;
+  l2_way_t                       p5_state;
+  l2_tag_wr_t                    p6;
   logic                          fill_installed;
 
-  // Window kind and generation of every MSHR, from its allocation
-  logic       [    L2_MSHRS-1:0] mshr_window_r;
-  logic       [    L2_GEN_W-1:0] mshr_gen_r      [L2_MSHRS];
-
-  // Initialization walk
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      init_set_r  <= '0;
-    end else if (!init_done_r) begin
-      init_set_r <= init_set_r + 1'b1;
-      if (init_set_r == L2_SET_W'(L2_SETS - 1)) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
-
-  assign o_init_done = init_done_r;
+  // Stage registers, tag array, LRU bits and MSHR tables
+  rl_l2_pipe_stage u_stage (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .o_init_done         (o_init_done),
+      .i_issue             (issue),
+      .o_tag_row           (tag_rdata),
+      .i_p1_ways           (p1_ways),
+      .i_p1_tag_match      (p1_tag_match),
+      .i_p1_same_set       (p1_same_set),
+      .i_p1_same_line      (p1_same_line),
+      .i_p1_window         (p1_window),
+      .i_p1_cam_hit        (rq_cam_hit),
+      .o_p1                (p1),
+      .o_p2                (p2),
+      .o_p2_ways           (p2_ways),
+      .o_p2_tag_match      (p2_tag_match),
+      .o_p2_lru            (p2_lru),
+      .o_p2_cam_hit        (p2_cam_hit),
+      .o_p2_same_set       (p2_same_set),
+      .o_p2_same_line      (p2_same_line),
+      .o_p2_window         (p2_window),
+      .i_decide            (decide),
+      .o_p3                (p3),
+      .o_p4                (p4),
+      .o_p5                (p5),
+      .i_p4_state          (p4_state),
+      .o_p5_state          (p5_state),
+      .o_p6                (p6),
+      .o_rq_p1_valid       (rq_p1_valid),
+      .o_rq_upd_valid      (rq_upd_valid),
+      .o_rq_upd_new        (rq_upd_new),
+      .o_rq_upd_done       (rq_upd_done),
+      .o_fill_installed    (fill_installed),
+      .o_pl_free_valid     (pl_free_valid),
+      .o_lookup_laddr      (o_lookup_laddr),
+      .i_lookup_mshr_hit   (i_lookup_mshr_hit),
+      .i_lookup_mshr_idx   (i_lookup_mshr_idx),
+      .o_mshr_installed    (mshr_installed),
+      .o_lookup_mshr_window(mshr_window),
+      .o_lookup_mshr_gen   (mshr_gen),
+      .i_mshr_free_idx     (i_mshr_free_idx),
+      .i_alloc_valid       (o_alloc_valid),
+      .i_alloc_sectors     (o_alloc.sectors),
+      .i_alloc_window      (o_alloc.window),
+      .i_alloc_gen         (o_alloc.gen),
+      .i_mshr_release      (mshr_release),
+      .i_fill_valid        (i_fill_valid),
+      .o_fill_ready        (o_fill_ready),
+      .o_fill_done_valid   (o_fill_done_valid),
+      .o_fill_done_idx     (o_fill_done_idx),
+      .i_mshr_window_busy  (i_mshr_window_busy),
+      .i_wt_busy           (i_wt_busy),
+      .o_window_busy       (o_window_busy),
+      .o_atomic_done       (o_atomic_done)
+  );
 
   // Bank input and payload buffer
   rl_l2_pipe_input u_input (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_enable    (init_done_r),
+      .i_enable    (o_init_done),
       .i_queue_free(rq_free),
       .i_req_valid (i_req_valid),
       .i_req       (i_req),
@@ -186,18 +216,14 @@ module rl_l2_pipe
       .i_op_idx    (pl_op_idx),
       .o_op_data   (pl_op_data),
       .i_free_valid(pl_free_valid),
-      .i_free_idx  (p4_r.desc.pidx)
+      .i_free_idx  (p4.desc.pidx)
   );
 
   // Replay queue
-  assign rq_upd_done  = !((p3_r.act == ACT_REPLAY) || (p3_r.act == ACT_MISS)
-                          || (p3_r.act == ACT_MERGE));
-  assign rq_upd_valid = p3_r.valid && (p3_r.act != ACT_FILL) && (p3_r.queued || !rq_upd_done);
-
   rl_l2_pipe_replay u_replay (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_cam_laddr       (p1_r.desc.hdr.laddr),
+      .i_cam_laddr       (p1.desc.hdr.laddr),
       .o_cam_hit         (rq_cam_hit),
       .i_credit_one      (credit_one),
       .i_credit_two      (credit_two),
@@ -211,19 +237,19 @@ module rl_l2_pipe
       .o_pick_follow     (rq_pick_follow),
       .o_pick_slot_ok    (rq_pick_slot_ok),
       .i_pick_take       (rq_take),
-      .i_p1_valid        (p1_r.valid && p1_r.queued && !p1_r.qerr),
-      .i_p1_idx          (p1_r.qidx),
-      .i_p1_desc         (p1_r.desc),
+      .i_p1_valid        (rq_p1_valid),
+      .i_p1_idx          (p1.qidx),
+      .i_p1_desc         (p1.desc),
       .i_upd_valid       (rq_upd_valid),
-      .i_upd_new         (!p3_r.queued),
-      .i_upd_idx         (p3_r.qidx),
+      .i_upd_new         (rq_upd_new),
+      .i_upd_idx         (p3.qidx),
       .i_upd_done        (rq_upd_done),
-      .i_upd_wait        (p3_r.wait_kind),
-      .i_upd_wait_idx    (p3_r.wait_idx),
-      .i_upd_desc        (p3_r.desc),
+      .i_upd_wait        (p3.wait_kind),
+      .i_upd_wait_idx    (p3.wait_idx),
+      .i_upd_desc        (p3.desc),
       .i_install_valid   (fill_installed),
-      .i_install_idx     (p5_r.mshr),
-      .i_install_err     (p5_r.fill_err),
+      .i_install_idx     (p5.mshr),
+      .i_install_err     (p5.fill_err),
       .i_release_valid   (o_fill_done_valid),
       .i_wb_release_valid(i_wb_release_valid),
       .i_wb_release_idx  (i_wb_release_idx),
@@ -234,7 +260,7 @@ module rl_l2_pipe
   rl_l2_pipe_front u_front (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_init_done     (init_done_r),
+      .i_init_done     (o_init_done),
       .i_rsp_credit    (i_rsp_credit),
       .o_rsp_room      (o_rsp_room),
       .o_credit_one    (credit_one),
@@ -255,11 +281,11 @@ module rl_l2_pipe
       .o_busy_bv       (busy_bv),
       .o_busy_rsp      (busy_rsp),
       .o_issue         (issue),
-      .i_p1            (p1_r),
-      .i_p2            (p2_r),
-      .i_p3            (p3_r),
-      .i_p4            (p4_r),
-      .i_p5            (p5_r),
+      .i_p1            (p1),
+      .i_p2            (p2),
+      .i_p3            (p3),
+      .i_p4            (p4),
+      .i_p5            (p5),
       .i_tag_row       (tag_rdata),
       .o_p1_ways       (p1_ways),
       .o_p1_tag_match  (p1_tag_match),
@@ -277,51 +303,24 @@ module rl_l2_pipe
       .o_p1_window     (p1_window)
   );
 
-  // Stage registers of P1 and P2
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p1_r <= '0;
-    end else begin
-      p1_r <= issue;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p2_r <= '0;
-    end else begin
-      p2_r <= p1_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    p2_ways_r      <= p1_ways;
-    p2_tag_match_r <= p1_tag_match;
-    p2_lru_r       <= lru_r[l2_set_of(p1_r.desc.hdr.laddr)];
-    p2_cam_hit_r   <= rq_cam_hit;
-    p2_same_set_r  <= p1_same_set;
-    p2_same_line_r <= p1_same_line;
-    p2_window_r    <= p1_window;
-  end
-
   // P2
   rl_l2_pipe_decide #(
       .BANK(BANK)
   ) u_decide (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
-      .i_p2                  (p2_r),
-      .i_p2_ways             (p2_ways_r),
-      .i_p2_tag_match        (p2_tag_match_r),
-      .i_p2_lru              (p2_lru_r),
-      .i_p2_cam_hit          (p2_cam_hit_r),
-      .i_p2_same_set         (p2_same_set_r),
-      .i_p2_same_line        (p2_same_line_r),
-      .i_p3                  (p3_r),
-      .i_p4                  (p4_r),
-      .i_p5                  (p5_r),
-      .i_p5_state            (p5_state_r),
-      .i_p6                  (p6_r),
+      .i_p2                  (p2),
+      .i_p2_ways             (p2_ways),
+      .i_p2_tag_match        (p2_tag_match),
+      .i_p2_lru              (p2_lru),
+      .i_p2_cam_hit          (p2_cam_hit),
+      .i_p2_same_set         (p2_same_set),
+      .i_p2_same_line        (p2_same_line),
+      .i_p3                  (p3),
+      .i_p4                  (p4),
+      .i_p5                  (p5),
+      .i_p5_state            (p5_state),
+      .i_p6                  (p6),
       .i_lookup_mshr_hit     (i_lookup_mshr_hit),
       .i_lookup_mshr_idx     (i_lookup_mshr_idx),
       .i_lookup_mshr_sectors (i_lookup_mshr_sectors),
@@ -341,97 +340,22 @@ module rl_l2_pipe
       .o_merge_sectors       (o_merge_sectors),
       .o_mshr_release        (mshr_release),
       .o_pass                (decide),
-      .i_p2_window           (p2_window_r),
-      .i_lookup_mshr_window  (mshr_window_r[i_lookup_mshr_idx]),
-      .i_lookup_mshr_gen     (mshr_gen_r[i_lookup_mshr_idx]),
+      .i_p2_window           (p2_window),
+      .i_lookup_mshr_window  (mshr_window),
+      .i_lookup_mshr_gen     (mshr_gen),
       .i_gen                 (i_gen),
       .i_window_hold         (i_window_hold),
       .i_wt_free             (i_wt_free),
       .i_wt_lookup_hit       (i_wt_lookup_hit)
   );
 
-  assign o_lookup_laddr = p2_r.desc.hdr.laddr;
-  assign mshr_installed = i_lookup_mshr_hit && installed_r[i_lookup_mshr_idx];
-
-  // P3 to P6
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p3_r <= '0;
-      p4_r <= '0;
-      p5_r <= '0;
-      p6_r <= '0;
-    end else begin
-      p3_r       <= decide;
-      p4_r       <= p3_r;
-      p5_r       <= p4_r;
-      p6_r.valid <= p5_r.valid && p5_r.tw_valid;
-      p6_r.set   <= l2_set_of(p5_r.desc.hdr.laddr);
-      p6_r.ways  <= tw_ways_of(p5_r);
-      p6_r.state <= p5_state_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    p5_state_r <= p4_state;
-  end
-
-  // LRU update at P3
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int unsigned set = 0; set < L2_SETS; set++) begin
-        lru_r[set] <= '0;
-      end
-    end else if (p3_r.valid && p3_r.lru_touch) begin
-      lru_r[l2_set_of(p3_r.desc.hdr.laddr)] <=
-          plru_touch(lru_r[l2_set_of(p3_r.desc.hdr.laddr)], p3_r.way);
-    end
-  end
-
-  // Tag array: the walk clears every set, then P4 writes one way, or the
-  // ways a scrub pass clears
-  assign p4_ways = tw_ways_of(p4_r);
-
-  always_comb begin
-    tag_we    = !init_done_r || (p4_r.valid && p4_r.tw_valid);
-    tag_waddr = init_done_r ? l2_set_of(p4_r.desc.hdr.laddr) : init_set_r;
-    tag_wdata = init_done_r ? {L2_WAYS{p4_state}} : '0;
-    tag_wmask = '1;
-    if (init_done_r) begin
-      tag_wmask = '0;
-      for (int unsigned way = 0; way < L2_WAYS; way++) begin
-        if (p4_ways[way]) begin
-          tag_wmask[way*WAY_STATE_W+:WAY_STATE_W] = '1;
-        end
-      end
-    end
-  end
-
-  rl_ram_1r1w #(
-      .DEPTH(L2_SETS),
-      .WIDTH(TAG_ROW_W)
-  ) u_tags (
-      .i_clk  (i_clk),
-      .i_re   (issue.valid),
-      .i_raddr(l2_set_of(issue.desc.hdr.laddr)),
-      .o_rdata(tag_rdata),
-      .i_we   (tag_we),
-      .i_waddr(tag_waddr),
-      .i_wdata(tag_wdata),
-      .i_wmask(tag_wmask)
-  );
-
   // P3 to P5 data side
-  assign pl_free_valid = p4_r.valid
-                         && ((p4_r.act == ACT_STORE) || (p4_r.act == ACT_ATOMIC)
-                             || (p4_r.act == ACT_RSP_ERR))
-                         && ((p4_r.desc.hdr.op == OP_STORE) || (p4_r.desc.hdr.op == OP_ATOMIC));
-
   rl_l2_pipe_data u_data (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_p3           (p3_r),
-      .i_p4           (p4_r),
-      .i_p5           (p5_r),
+      .i_p3           (p3),
+      .i_p4           (p4),
+      .i_p5           (p5),
       .o_pl_idx       (pl_rd_idx),
       .i_pl_data      (pl_rd_data),
       .i_pl_mask      (pl_rd_mask),
@@ -448,84 +372,5 @@ module rl_l2_pipe
       .o_wt_push_valid(o_wt_push_valid),
       .o_wt_push      (o_wt_push)
   );
-
-  // Window passes decided and not yet handed to the MSHR file or the
-  // write-through unit
-  assign o_window_busy = window_pass(p3_r) || window_pass(p4_r) || window_pass(p5_r);
-
-  // Only the kind of the pass is read
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic window_pass(input l2_pass_t pass);
-    return pass.valid && pass.window && ((pass.act == ACT_MISS) || (pass.act == ACT_MERGE)
-                                         || pass.wt);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // One pulse per atomic performed, as it writes its sector
-  assign o_atomic_done     = p5_r.valid && (p5_r.act == ACT_ATOMIC);
-
-  // Fill accepted at P4 and installed at P5. Its MSHR, and with it the way,
-  // stays held until the first request to the line is past P2. Freeing it at
-  // P5 let requests that wait for a way evict the line before its own loads
-  // replayed, and a set with more misses than ways could thrash for ever.
-  assign o_fill_ready      = p4_r.valid && (p4_r.act == ACT_FILL);
-  assign fill_installed    = p5_r.valid && (p5_r.act == ACT_FILL);
-  assign o_fill_done_valid = mshr_release;
-  assign o_fill_done_idx   = i_lookup_mshr_idx;
-
-  always_ff @(posedge i_clk) begin
-    if (o_alloc_valid && (o_alloc.sectors != '0)) begin
-      mshr_window_r[i_mshr_free_idx] <= o_alloc.window;
-      mshr_gen_r[i_mshr_free_idx]    <= o_alloc.gen;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      installed_r <= '0;
-    end else begin
-      if (fill_installed) begin
-        installed_r[p5_r.mshr] <= 1'b1;
-      end
-      if (mshr_release) begin
-        installed_r[i_lookup_mshr_idx] <= 1'b0;
-      end
-    end
-  end
-
-`ifndef SYNTHESIS
-  logic [2:0] fill_atomic_ahead;
-
-  assign fill_atomic_ahead = {
-    p5_r.valid && p2_same_line_r[OLD_P5] && (p5_r.act == ACT_ATOMIC),
-    p4_r.valid && p2_same_line_r[OLD_P4] && (p4_r.act == ACT_ATOMIC),
-    p3_r.valid && p2_same_line_r[OLD_P3] && (p3_r.act == ACT_ATOMIC)
-  };
-
-
-  a_install_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_installed |-> !installed_r[p5_r.mshr])
-  else $error("rl_l2_pipe: fill installed twice for one MSHR");
-
-  a_release_after_install :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fill_done_valid |-> installed_r[o_fill_done_idx])
-  else $error("rl_l2_pipe: MSHR released before its fill was installed");
-
-  a_fill_accepted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_ready |-> i_fill_valid)
-  else $error("rl_l2_pipe: fill pass without its fill at P4");
-
-  a_fill_no_conflict :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p2_r.valid && p2_r.fill |-> !(p3_r.valid && p2_same_line_r[OLD_P3] && (p3_r.act == ACT_STORE)))
-  else $error("rl_l2_pipe: store ahead of a fill to its line");
-
-  a_fill_no_atomic_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p2_r.valid && p2_r.fill |-> (fill_atomic_ahead == '0))
-  else $error("rl_l2_pipe: atomic ahead of a fill to its line");
-`endif
 
 endmodule

@@ -33,6 +33,7 @@ UNIT = Unit(
         "rtl/l2/rl_l2_pipe_data.sv",
         "rtl/l2/rl_l2_pipe_front.sv",
         "rtl/l2/rl_l2_pipe_decide.sv",
+        "rtl/l2/rl_l2_pipe_stage.sv",
         "rtl/l2/rl_l2_pipe.sv",
         "rtl/l2/rl_l2_bank.sv",
         "rtl/l2/rl_mem_mux.sv",
