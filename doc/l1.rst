@@ -18,7 +18,8 @@ Structure
    * - Module
      - Role
    * - ``rl_l1``
-     - Tile top. Connects the checker, the scope engine and the pipeline.
+     - Tile top, instances only. Connects the checker, the scope engine and
+       the pipeline.
    * - ``rl_l1_check``
      - Checks every request, assembles two-beat stores and answers malformed
        requests with an error beat.
@@ -26,8 +27,9 @@ Structure
      - Scope engine: acknowledgment counters and epochs, load ordering by
        grant, fences, parked releases and acquires.
    * - ``rl_l1_core``
-     - Pipeline top. Connects the lookup stages to the MSHR file, the crossbar
-       request queue, the data array and the fill and response stages.
+     - Pipeline top, instances only. Connects the lookup stages to the MSHR
+       file, the crossbar request queue, the data array and the fill and
+       response stages.
    * - ``rl_l1_lookup``
      - Lookup stages P0 to P2: request pick, park register, tags, valid bits,
        pseudo-LRU, and the hit, merge, allocate or forward decision.
@@ -37,6 +39,11 @@ Structure
      - Crossbar response register and the one-line holding buffer.
    * - ``rl_l1_rsp``
      - Hit and replay line buffer and the CU port arbiter.
+   * - ``rl_l1_xreq``
+     - Crossbar request built from the P1 decision, its queue, and the
+       pipeline view for the scope engine.
+   * - ``rl_l1_data``
+     - Data array, one single-port macro per sector column.
 
 Storage
 -------
@@ -335,15 +342,16 @@ gives the hit rate without any release.
 Scope engine
 ------------
 
-``rl_scope`` sits between ``rl_l1_check`` and ``rl_l1_core``. The core gives
-each forwarded store and atomic the epoch from ``i_req_epoch`` in
-``xid.epoch``, and it shows the engine what the engine needs to order loads:
-the CU request in P1 and in the park register, every request pushed into the
-crossbar queue with its bank, and for each load that leaves P1 whether it
-queued a request of its own or merged into an MSHR (with the MSHR index). The
-engine also watches ``i_xreq_grant``, the crossbar beat waiting for the CU
-port and the beats leaving on it, and it hands the core the clear pass of
-each parked release. The scope engine note describes the rules.
+``rl_scope`` sits between ``rl_l1_check`` and ``rl_l1_core``. The core's
+crossbar request queue (``rl_l1_xreq``) gives each forwarded store and atomic
+the epoch from ``i_req_epoch`` in ``xid.epoch``, and the core shows the engine
+what the engine needs to order loads: the CU request in P1 and in the park
+register, every request pushed into the crossbar queue with its bank, and for
+each load that leaves P1 whether it queued a request of its own or merged into
+an MSHR (with the MSHR index). The engine also watches ``i_xreq_grant``, the
+crossbar beat waiting for the CU port and the beats leaving on it, and it
+hands the core the clear pass of each parked release. The scope engine note
+describes the rules.
 
 Timing
 ------

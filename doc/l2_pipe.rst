@@ -7,8 +7,10 @@ descriptor in the replay queue and is issued again once its cause has cleared.
 ``rl_l2_bank`` joins the pipeline to the bank's MSHR file (``rl_l2_mshr``),
 which owns the AXI ports.
 
-The pipeline is split over seven files. ``rl_l2_pipe`` holds the stage
-registers, the tag array and the pseudo-LRU bits, and joins the other parts.
+The pipeline is split over eight files. ``rl_l2_pipe`` only joins the other
+parts. ``rl_l2_pipe_stage`` holds the initialization walk, the stage
+registers, the tag array, the pseudo-LRU bits and the window kind, generation
+and installed flag of every MSHR.
 ``rl_l2_pipe_front`` is P0 and P1: the response credits, the issue choice, the
 tag compare and the same-set and same-line flags. ``rl_l2_pipe_decide`` is P2:
 the bypass of tag state written since the tag read, the hazard checks, the
@@ -365,8 +367,9 @@ about 70 cycles whatever the traffic.
 
 ``o_window_busy`` is set while a window miss, merge, store or atomic is in P3
 to P5, while a window MSHR is not released, and while the write-through unit
-has an entry. Under ``i_window_hold`` no new window miss, merge, store or
-atomic is decided, so busy falls once these have drained.
+has an entry. ``rl_l2_pipe_stage`` joins the three, so the pipeline's
+``o_window_busy`` is the bank's. Under ``i_window_hold`` no new window miss,
+merge, store or atomic is decided, so busy falls once these have drained.
 
 Replay queue
 ------------

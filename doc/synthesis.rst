@@ -429,6 +429,13 @@ above. The bank's blocks are those of bank 0.
      - Data stage with the atomic ALU, data and byte-valid arrays
      - 33,973
      - 5
+   * - 
+     - ``rl_l2_pipe_stage``
+     - Initialization walk, P1 to P6 registers with the P2 copies, pseudo-LRU
+       bits, tag array, window kind, generation and installed flag of every
+       MSHR
+     - not yet synthesized
+     - 11
    * - Tile
      - ``rl_l1_check``
      - Request checker
@@ -459,15 +466,31 @@ above. The bank's blocks are those of bank 0.
      - Response line buffer and CU response register
      - 24,082
      - 0
+   * - 
+     - ``rl_l1_xreq``
+     - Crossbar request build and queue, pipeline view for the scope engine
+     - not yet synthesized
+     - 0
+   * - 
+     - ``rl_l1_data``
+     - Data array
+     - not yet synthesized
+     - 4
 
-Some logic of each unit sits in no block. In the bank these are the stage
-registers of ``rl_l2_pipe`` (pseudo-LRU bits, the P2 copy of the tag row and
-the pass registers, 5,577 cells) with the tag array (11 fakeregfile_64x64),
-and the error event registers of ``rl_l2_bank`` (499 cells). In the tile they
-are the crossbar request queue (an ``rl_fifo`` of 5,804 cells), the four data
-array macros and the glue of ``rl_l1`` and ``rl_l1_core`` (790 cells). The
-crossbar request queue is an ``rl_fifo`` with the tile's width and depth, and
-the stock flow builds a top module with its default parameters only.
+Every cell of the two units sits in a block. ``rl_l2_pipe``, ``rl_l2_bank``,
+``rl_l1_core`` and ``rl_l1`` hold only instances and their connections, and
+the logic that used to sit in them has modules of their own:
+``rl_l2_pipe_stage`` has the stage registers and the tag array of the bank's
+pipeline together with the bank's window busy, ``rl_l1_xreq`` the tile's
+crossbar request queue, whose ``rl_fifo`` takes its width and depth from
+``rl_pkg`` there, and ``rl_l1_data`` the tile's data array. We cut these seams
+in the RTL rather than use the flow's ``BLOCKS`` mechanism, which lays out a
+parent with its children's abstracts, because every block can then be laid out
+in parallel with the others by the existing ``make pnr`` (one ``make pnr
+PNR_DESIGN=<block>`` each) and no block has to wait for the others' abstracts.
+The cells of the new blocks are left for the next synthesis of the units.
+``rl_l1_data`` holds little logic besides its four macros, so a synthesis of
+the whole tile may flatten it into ``rl_l1_core``.
 
 Every block gets the port budgets of the SDC, so a path that crosses from one
 block into another is timed in each of them against its own share of the
@@ -574,8 +597,8 @@ and ``rl_l1_check`` 91 for 163 in the same step. The run times are sums of the
 flow's steps on a machine shared with other builds, and ``rl_l2_mshr`` spent
 85 minutes and 14.5 GiB in detailed routing.
 
-Of the other ten blocks only ``rl_scope`` has been run, and nine have not been
-laid out. The first run of ``rl_scope``
+Of the other thirteen blocks only ``rl_scope`` has been run, and twelve have
+not been laid out. The first run of ``rl_scope``
 stopped in the hold repair after its clock tree, at the flow's buffer limit,
 with 843 endpoints of up to -61 ps left, and the first run of ``rl_l2_mshr``
 stopped there too, with 4,123 endpoints of up to -137 ps. That led to the

@@ -1807,8 +1807,9 @@ below relative to the module they are bound into. Paths through
 ``u_core.u_mshr`` reach the L1 MSHR file inside the L1 pipeline and must
 follow any change of the pipeline's instance tree. The internal signals read
 are those of ``rl_scope``, ``rl_l1_mshr`` (``match``, ``count_r``),
-``rl_xbar_req_bank`` and ``rl_l2_pipe`` (``p3_r``), so a change of their
-names breaks the build of the top-level testbench rather than a point.
+``rl_xbar_req_bank`` and ``rl_l2_pipe_stage`` (``u_stage.p3_r`` from
+``rl_l2_pipe``), so a change of their names breaks the build of the top-level
+testbench rather than a point.
 
 The hits are those of the named test alone, from coverage builds of the
 top-level testbench (``run_tests.py --coverage`` with the tests named). Other
@@ -1864,7 +1865,7 @@ tests hit most points too, and the report lists them.
      - After the generation seen by the bank moved from 15 to 0, and before
        it moves again, a scrub pass clears a window line of an older
        generation
-     - ``i_gen``, ``p3_r``
+     - ``i_gen``, ``u_stage.p3_r``
      - ``test_window_disable_under_traffic``
      - 26
    * - ``c_gen_advance_waits``
