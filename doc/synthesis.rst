@@ -134,12 +134,19 @@ repair itself (``SKIP_CTS_REPAIR_TIMING`` and the flow's ``POST_CTS_TCL``
 hook, ``syn/pnr_cts.tcl``). Before the repair it adds three quarters of the
 smallest clock latency at the block's flops, over both corners, to the
 earliest change of every input. The quarter left is room for routing, which
-still changes the tree, and ``syn/pnr_report.py`` fails a block whose routed
-tree has a smaller latency than its inputs were given. In ``rl_l2_mshr`` the
-quarter was not enough (see Layout runs). For example,
-``rl_l2_mshr`` has a smallest latency of 199.0 ps after the clock tree, so its
-inputs change 305.2 ps after the edge at the earliest. Setup checks and the
-outputs are unchanged.
+still changes the tree. For example, ``rl_l2_mshr`` has a smallest latency of
+199.0 ps after the clock tree, so its inputs change 305.2 ps after the edge at
+the earliest. Setup checks and the outputs are unchanged.
+
+Routing can still shorten the tree by more than that quarter, as it did in
+``rl_l2_mshr`` (see Layout runs). The final report step therefore times hold
+once more with the routed parasitics, with every input changing 5 % of the
+period plus the smaller of two latencies after the edge: the one given after
+the clock tree and the smallest latency of the routed tree over both corners.
+A block must have no negative hold slack at either corner in that timing as
+well. When the routed tree is the longer one, the timing is that of the
+flow's own final report, so the check is never looser than the latency the
+repair used.
 
 There is one timing exception, and it applies before placement only.
 ``i_rst_n`` is a false path in synthesis, because the reset reaches every
@@ -231,6 +238,21 @@ core is sized for 40 % utilization of cells and macros together
 macros keep a 2 µm halo. ``RL_RESET_TIMED`` switches the reset from a false
 path to a timed input (see Constraints), and ``POST_FINAL_REPORT_TCL`` adds
 ``syn/pnr_figures.tcl`` to the final report step.
+
+Some blocks need a floorplan of their own, which ``syn/config.mk`` sets by
+``DESIGN_NAME``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Setting
+     - Reason
+   * - ``rl_l2_pipe_front``
+     - Die 100 x 100 µm, core 1 µm inside it (``DIE_AREA``, ``CORE_AREA``)
+       instead of ``CORE_UTILIZATION``
+     - 3,865 ports for 278 µm² of cells. At 40 % the die has a perimeter of
+       113 µm, and the pin placer needs 371 µm at its spacing of two tracks.
 
 Layout sizes
 ~~~~~~~~~~~~
@@ -484,23 +506,46 @@ After the flow's final report, ``syn/pnr_figures.tcl`` writes the figures of
 the layout to ``6_rl_figures.rpt``, one per line. These are the standard
 cells, the physical cells (taps and fillers), the macros, the die, the core,
 cell and macro areas with the utilization, the signal nets with at least two
-pins and how many of them have wires, and the worst setup and hold slack at
-each corner. ``syn/pnr_report.py`` then reads that file, the router's
+pins and how many of them have wires, the smallest clock latency of the routed
+tree and the worst setup and hold slack at each corner.
+
+The script then times hold again with the inputs' routed latency (see
+Constraints). It reads the latency that the clock tree step gave the inputs
+from ``4_rl_io_latency.rpt``, sets the inputs' min delay from the smaller of
+that and the routed latency, and writes the latency it used and the worst
+hold slack at each corner as extra lines. The flow's images after the script
+still read the timing, so it then puts the clock tree step's input delays back
+and checks that the hold slack is again the one it wrote first.
+The lines of ``rl_l2_pipe_front`` are an example. Its inputs were given
+26.0 ps after the clock tree and its routed tree has 33.0 ps at the least, so
+the re-timed hold is the flow's own.
+
+.. code-block:: text
+
+   clock_latency 33.0
+   corner WC setup 327.0 hold 119.8
+   corner BC setup 837.4 hold 43.3
+   retimed_latency 26.0
+   retimed_corner WC hold 119.8
+   retimed_corner BC hold 43.3
+
+``syn/pnr_report.py`` then reads that file, the router's
 violation report ``5_route_drc.rpt``, the router's final violation count in
 its log and the flow's ``6_finish.rpt``, which gives the worst setup slack and
 the worst min-delay path over both corners. It checks that the two violation
-counts agree and that the worst setup and hold slack over the corners are the
-flow's own, and prints a table. It fails on a missing report, a missing
-figure or an unparsed line, and also when a net has no wires, the router left
-a violation, a corner has negative setup or hold slack, or the inputs were
-given more clock latency (``4_rl_io_latency.rpt``) than the smallest latency
-of the routed tree, which ``6_rl_figures.rpt`` also gives.
+counts agree, that the worst setup and hold slack over the corners are the
+flow's own and that the re-timed latency is the smaller of the one in
+``4_rl_io_latency.rpt`` and the routed one, and prints a table. It fails on a
+missing report, a missing figure or an unparsed line, and also when a net has
+no wires, the router left a violation, or a corner has negative setup or hold
+slack, in the flow's timing or in the re-timed hold.
 
 Layout runs
 ~~~~~~~~~~~
 
-Every figure below is from ``make pnr PNR_DESIGN=<block>`` on six cores
-(``PNR_CORES=6``), on a machine with 24 GiB. Cells after synthesis are those
+Every figure below is from ``make pnr PNR_DESIGN=<block>`` on a machine with
+24 GiB, with ``PNR_CORES=6`` for ``rl_l2_wt``, ``rl_l2_mshr`` and
+``rl_l1_check`` and ``PNR_CORES=2`` for the others. Cells after synthesis are those
 of the block synthesized alone in its run, and cells in the layout add the
 buffers and resized cells of placement, clock tree and timing repair, without
 taps and fillers. Slack is the flow's own at the end of the run, with
@@ -540,6 +585,16 @@ flow's steps, and the memory the peak of the largest step.
      - +472.6 / +900.1
      - +59.7 / +20.1
      - 115 min, 14.5
+   * - ``rl_l2_pipe_front``
+     - 2,574
+     - 3,352
+     - 0
+     - 9,574 (3.5 %)
+     - 4,558 of 4,558
+     - 0
+     - +327.0 / +837.4
+     - +119.8 / +43.3
+     - 28 min, 5.8
    * - ``rl_l1_check``
      - 11,186
      - 11,881
@@ -560,13 +615,22 @@ their hold repair than the present setting. Their work folders therefore have
 no ``4_rl_io_latency.rpt``, and their figures were read by
 ``syn/pnr_report.py`` before it checked that latency.
 
-``rl_l2_mshr`` still fails ``make pnr``. Its inputs were given 149.0 ps of
-clock latency after the clock tree (three quarters of 199.0 ps), and the
-smallest latency of the routed tree is 145.7 ps, so ``syn/pnr_report.py``
-rejects it by 3.3 ps. Its worst hold slack is +20.1 ps at the fast corner, so
-the inputs would keep their hold with the routed latency if that margin were
-on an input path, but no run has shown it. Its worst setup path, +472.6 ps at
-the slow corner, is the narrowest margin of the three blocks. The hold repair
+``rl_l2_pipe_front`` passes ``make pnr`` with the re-timed hold of
+Constraints. Its inputs were given 26.0 ps after the clock tree (three
+quarters of 35.3 ps), and the routed tree has 33.0 ps at the least, so the
+re-timed hold is +119.8 ps at the slow corner and +43.3 ps at the fast one,
+the flow's own figures. The hold repair after its clock tree found no
+violation. Its core is nearly empty because of its ports (see Layout), and
+detailed routing took 20 of its 28 minutes and the peak memory of the run.
+
+``rl_l2_mshr`` was laid out before the final report step timed hold again.
+Its inputs were given 149.0 ps of clock latency after the clock tree (three
+quarters of 199.0 ps), and the smallest latency of the routed tree is
+145.7 ps, so ``syn/pnr_report.py`` as it was then rejected it by 3.3 ps. Its
+worst hold slack is +20.1 ps at the fast corner, but its hold with 145.7 ps
+on the inputs has not been timed, and its work folder has no re-timed lines,
+so it still fails ``make pnr`` until it is run again. Its worst setup slack
+is +472.6 ps at the slow corner. The hold repair
 after its clock tree added 1,935 buffers for 2,923 endpoints, most of them in
 the write-back buffer and the host read queue, which take whole lines and
 beats from their ports. ``rl_l2_wt`` added 1,253 buffers for 2,706 endpoints
@@ -574,7 +638,7 @@ and ``rl_l1_check`` 91 for 163 in the same step. The run times are sums of the
 flow's steps on a machine shared with other builds, and ``rl_l2_mshr`` spent
 85 minutes and 14.5 GiB in detailed routing.
 
-Of the other ten blocks only ``rl_scope`` has been run, and nine have not been
+Of the other nine blocks only ``rl_scope`` has been run, and eight have not been
 laid out. The first run of ``rl_scope``
 stopped in the hold repair after its clock tree, at the flow's buffer limit,
 with 843 endpoints of up to -61 ps left, and the first run of ``rl_l2_mshr``

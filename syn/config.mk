@@ -40,8 +40,18 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 # Layout
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
-export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+
+# Core size
+# rl_l2_pipe_front has 3,865 ports for about 280 um2 of cells. The pin placer
+# needs 371 um of die perimeter for them at its spacing of two tracks, so this
+# block gets a die sized for its ports instead of a utilization.
+ifeq ($(DESIGN_NAME),rl_l2_pipe_front)
+  export DIE_AREA  = 0 0 100 100
+  export CORE_AREA = 1 1 99 99
+else
+  export CORE_UTILIZATION ?= 40
+endif
 
 # The reset is timed from the floorplan on, set by make pnr (see the SDC)
 export RL_RESET_TIMED ?= 0

@@ -67,10 +67,46 @@ if {$smallest eq ""} {
 }
 
 # Worst setup and hold slack per corner
+set hold_given {}
 foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -corner $corner -max]
   set hold [sta::worst_slack -corner $corner -min]
+  dict set hold_given $corner $hold
   puts $out [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
+}
+
+# Hold with the routed tree's latency on the inputs
+# The clock tree step gave the inputs a latency from the unrouted tree, and
+# routing can shorten the tree. We time hold again with the smaller of the two
+# latencies, then put the clock tree step's input delays back, because the
+# flow's images after this script still read the timing.
+set io_latency ""
+set io_path $::env(REPORTS_DIR)/4_rl_io_latency.rpt
+if {[file readable $io_path]} {
+  set in [open $io_path]
+  regexp {^io_latency (-?[0-9.]+)$} [string trim [read $in]] -> io_latency
+  close $in
+}
+if {$io_latency eq "" || $smallest eq ""} {
+  puts $out "retimed unknown, no input latency from the clock tree step or no routed latency"
+} else {
+  set period [get_property [get_clocks i_clk] period]
+  set inputs [all_inputs -no_clocks]
+  set latency [expr {min($io_latency, $smallest)}]
+  set_input_delay -min [expr {0.05 * $period + $latency}] -clock i_clk $inputs
+  puts $out [format "retimed_latency %.1f" $latency]
+  foreach corner $::env(CORNERS) {
+    puts $out [format "retimed_corner %s hold %.1f" $corner [sta::worst_slack -corner $corner -min]]
+  }
+
+  set_input_delay -min [expr {0.05 * $period + $io_latency}] -clock i_clk $inputs
+  foreach corner $::env(CORNERS) {
+    set hold [sta::worst_slack -corner $corner -min]
+    if {abs($hold - [dict get $hold_given $corner]) > 0.01} {
+      close $out
+      error "pnr_figures: hold at $corner is $hold after the input delays were put back"
+    }
+  }
 }
 close $out
 puts "Layout figures written to $path"

@@ -17,9 +17,12 @@ FIGURE_LINES = {
     "utilization": re.compile(r"^utilization (\d+\.\d)$"),
     "nets": re.compile(r"^nets (\d+) routed (\d+)$"),
     "clock_latency": re.compile(r"^clock_latency (-?\d+\.\d)$"),
+    "retimed_latency": re.compile(r"^retimed_latency (-?\d+\.\d)$"),
 }
 IO_LATENCY = re.compile(r"^io_latency (-?\d+\.\d)$")
 CORNER_LINE = re.compile(r"^corner (\S+) setup (-?\d+\.\d) hold (-?\d+\.\d)$")
+# Hold again with the smaller of the clock tree step's and the routed latency
+RETIMED_LINE = re.compile(r"^retimed_corner (\S+) hold (-?\d+\.\d)$")
 
 # The router's violation report: one header per violation and its details
 DRC_HEAD = re.compile(r"^violation type: ")
@@ -46,10 +49,15 @@ def read_lines(path):
 def read_figures(path, corners):
     figures = {}
     slack = {}
+    retimed = {}
     for line in read_lines(path):
         match = CORNER_LINE.match(line)
         if match:
             slack[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+            continue
+        match = RETIMED_LINE.match(line)
+        if match:
+            retimed[match.group(1)] = float(match.group(2))
             continue
         for key, pattern in FIGURE_LINES.items():
             match = pattern.match(line)
@@ -60,9 +68,10 @@ def read_figures(path, corners):
             raise ReportError(f"{path.name}: unparsed line: {line!r}")
     missing = [key for key in FIGURE_LINES if key not in figures]
     missing += [f"corner {corner}" for corner in corners if corner not in slack]
+    missing += [f"retimed_corner {corner}" for corner in corners if corner not in retimed]
     if missing:
         raise ReportError(f"{path.name}: missing {', '.join(missing)}")
-    return figures, slack
+    return figures, slack, retimed
 
 
 def read_io_latency(path):
@@ -126,7 +135,7 @@ def main():
     corners = args.corners.split()
 
     try:
-        figures, slack = read_figures(reports / "6_rl_figures.rpt", corners)
+        figures, slack, retimed = read_figures(reports / "6_rl_figures.rpt", corners)
         drc = read_drc(reports / "5_route_drc.rpt")
         drc_log = read_route_log(logs / "5_2_route.log")
         finish = read_finish(reports / "6_finish.rpt")
@@ -146,6 +155,11 @@ def main():
             return 2
 
     clock_latency = float(figures["clock_latency"][0])
+    retimed_latency = float(figures["retimed_latency"][0])
+    if abs(retimed_latency - min(io_latency, clock_latency)) > 0.1:
+        print(f"pnr_report: hold was timed again with {retimed_latency} ps of input latency, "
+              f"expected the smaller of {io_latency} and {clock_latency} ps", file=sys.stderr)
+        return 2
     nets, routed = (int(value) for value in figures["nets"])
     width, height = figures["die"]
     rows = [
@@ -164,26 +178,29 @@ def main():
     for corner in corners:
         rows.append((f"Worst setup slack {corner} (ps)", f"{slack[corner][0]:+.1f}"))
         rows.append((f"Worst hold slack {corner} (ps)", f"{slack[corner][1]:+.1f}"))
+    rows.append(("Input clock latency re-timed (ps)", f"{retimed_latency:.1f}"))
+    for corner in corners:
+        rows.append((f"Re-timed hold slack {corner} (ps)", f"{retimed[corner]:+.1f}"))
     print(f"Layout of {args.design}")
     for name, value in rows:
-        print(f"  {name:<32} {value}")
+        print(f"  {name:<34} {value}")
 
     misses = []
     if routed != nets:
         misses.append(f"{nets - routed} nets without wires")
     if drc:
         misses.append(f"{drc} router DRC violations")
-    if io_latency > clock_latency:
-        misses.append(f"inputs given {io_latency} ps of clock latency, the routed tree has {clock_latency} ps")
     for corner in corners:
         if slack[corner][0] < 0:
             misses.append(f"negative setup slack at {corner}")
         if slack[corner][1] < 0:
             misses.append(f"negative hold slack at {corner}")
+        if retimed[corner] < 0:
+            misses.append(f"negative hold slack at {corner} with {retimed_latency} ps of input latency")
     if misses:
         print("pnr_report: " + ", ".join(misses), file=sys.stderr)
         return 1
-    print("  Every net routed, no DRC violation, no negative slack, input latency within the tree's")
+    print("  Every net routed, no DRC violation, no negative slack, also with the routed input latency")
     return 0
 
 
