@@ -841,7 +841,7 @@ which takes the wide net away without adding a cycle. The 128 ``state_r``
 endpoints of bank 0 (worst -1,472.0 ps) come the same way, through about
 500 ps of logic and then one buffer with a fanout of 261 that takes 2.8 ns.
 Both are single nets that placement would buffer, and the logic in front of
-them is short, so neither is a deep path. They are still open in the RTL.
+them is short, so neither is a deep path. The MSHR file has been changed since (see L2 bank below).
 ``make synth`` prints the list of every failing endpoint.
 
 Units alone
