@@ -2110,27 +2110,24 @@ its own simulations over the machine. ``JOBS`` sets how many proofs, planted
 faults or simulations a step runs at once. It is ``nproc`` unless given on
 the command line, and ``FORMAL_JOBS`` and ``COVERAGE_JOBS`` follow it. The
 Verilator builds of the two large unit testbenches use up to four threads,
-never more than the machine has.
+never more than the machine has. CI must finish within 120 minutes on a
+machine that may have only two cores.
+
+Every Verilator build compiles through ccache (``OBJCACHE``), which
+``.ci/run`` installs, and the cache is kept in ``build/ccache``. A planted
+fault is built from the repository's own files except its one planted copy,
+so the C++ of its testbench matches the earlier rows of that testbench
+outside the planted logic, and only the files that differ are compiled. The
+Verilator runtime library and the precompiled headers are compiled once for
+all builds of one kind (with or without coverage). Without ccache on the
+machine the builds still work, only slower.
 
 Every step runs even when an earlier one failed, and each is stopped after
 ``CI_STEP_LIMIT`` seconds (5,400 by default). The target ends with a table of
-the wall-clock time and result of each step, after a line that names the steps
-run side by side and ``JOBS``, and fails when any step failed, was stopped or
-did not run. This is the table of ``bash .ci/run`` on a clean clone, on a
-machine of eight cores and 24 GiB with no other load (22 min 30 s in all,
-including the Python packages):
-
-.. code-block:: text
-
-     lint              67  pass
-     elab              62  pass
-     test-model        11  pass
-     formal           143  pass
-     mutants          379  pass
-     coverage         817  pass
-     total           1339  pass
-
-The steps and their own bounds are:
+the wall-clock time, CPU time (user and system time of every process of the
+step) and result of each step, after a line that names the steps run side by
+side and ``JOBS``, and fails when any step failed, was stopped or did not
+run. The steps and their own bounds are:
 
 .. list-table::
    :header-rows: 1
@@ -2154,54 +2151,128 @@ The steps and their own bounds are:
      - none
    * - Formal
      - ``make formal``
-     - ``FORMAL_JOBS`` proofs
+     - ``FORMAL_JOBS`` proofs, longest first
      - 600 s a proof
    * - Planted faults
      - ``make mutants``
-     - ``JOBS`` rows, each in its own copy with its own unit build
+     - ``JOBS`` rows, each with its own build of its testbench, one row of
+       each testbench first
      - 1,200 s a row
    * - Coverage
      - ``make coverage``
      - ``COVERAGE_JOBS`` unit suites (one compile job each), then the
        top-level build with ``COVERAGE_JOBS`` compile jobs, then
-       ``COVERAGE_JOBS`` top-level tests
+       ``COVERAGE_JOBS`` top-level tests, longest first
      - 900 s a top-level test
 
-An earlier run of ``make ci JOBS=2`` on the same machine, while a whole-top
-synthesis and other simulations kept the load average between 9 and 23, gives
-an idea of a two-core machine. Every process had well under a core. CPU is
-user and system time of all processes of the step. The first four steps ran
-side by side, so only their sum is known. Its coverage step did not finish,
-because the compile of the top-level coverage build was ended by a
-termination signal from outside the run.
+Measured times
+~~~~~~~~~~~~~~
+
+The table gives three runs of ``bash .ci/run`` on a clean clone, in seconds.
+The first is the earlier run on a machine of eight cores and 24 GiB with no
+other load, before the compiler cache (22 min 30 s in all, with the Python
+packages, and 124 min of CPU time). The other two ran on two cores of the
+same kind of machine (``taskset -c 0,1`` with ``JOBS=2``, an empty ``HOME``)
+while other jobs ran on its other six cores. The second was made on the
+sources just before the compiler cache, and the third on the sources with
+the cache, after the L1 and L2 restructuring added three modules and the
+fence latency test of several warps was added to the top-level suite. The
+two-core CPU time is user and system time, which the eight-core run did not
+record per step. A later eight-core run, also before the cache, took
+20.6 min (formal 154 s, planted faults 343 s, coverage 737 s).
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Wall-clock (s)
-     - CPU (s)
-   * - Lint, elab, model self-tests and formal, side by side (262, 343, 116
-       and 680 s each)
-     - 680
-     - 626
-   * - Planted faults (35 rows run and killed, four not run as waived or
-       equivalent)
-     - 2,285
-     - 2,631
-   * - Coverage, unit suites
-     - 485
-     - 739
-   * - Coverage, top-level build and tests
-     - not measured
-     - not measured
+     - 8 cores, before (wall)
+     - 2 cores, before (wall, CPU)
+     - 2 cores, with the cache (wall, CPU)
+   * - Lint
+     - 67
+     - 147, 96
+     - 90, 68
+   * - Elab
+     - 62
+     - 133, 48
+     - 71, 30
+   * - Model self-tests
+     - 11
+     - 26, 9
+     - 15, 5
+   * - Formal
+     - 143
+     - 559, 847
+     - 330, 542
+   * - Planted faults
+     - 379
+     - 1,256, 1,971
+     - 322, 590
+   * - Coverage
+     - 817
+     - 1,598, 3,027
+     - 1,170, 2,282
+   * - Total of ``make ci``
+     - 1,339
+     - 3,413 (56.9 min), 5,998
+     - 1,822 (30.4 min), 3,517
 
-Under the same conditions the top-level coverage build alone took about 15
-minutes with two compile jobs, in runs of a few top-level tests with
-``run_tests.py --coverage --jobs 2``. In the formal step the longest proofs
-were ``sys_gen_cover_small`` (479 s) and ``sys_gen_progress_small`` (441 s),
-within 130 s of the 600 s limit of a proof, so that limit may need to grow
-with the load of the machine or with more proofs. The CPU time of the
-unloaded run (124 min of user time for 22.5 min of wall-clock time) puts a
-two-core machine at roughly an hour, and the loaded run at 75 to 115 minutes,
-so the margin to the 120 minutes of CI is small on two cores.
+With the cache, the whole of ``bash .ci/run`` took 1,836 s (30.6 min),
+including ``apt-get`` and the Python packages, and 516 of the run's 1,032
+compiles came from the cache. The first four steps run side by side, so each
+of their wall-clock times is that of a step sharing the machine. CPU times
+change with the load of the other cores by as much as a third: the formal
+step, whose proofs are the same in both runs, took 847 CPU seconds in the
+second run and 542 in the third, and the top-level tests of the coverage step
+took 1,993 s and 1,532 s added up. On two cores the formal step sets the
+length of the first group, and its time is almost all in the solvers
+(``scope_bound``, ``xbar_rsp_port_small`` and ``scope_fair`` took 540 of the
+1,110 s of proofs in the second run). In an earlier run of ``make ci JOBS=2`` on a
+machine whose load average was between 9 and 23, ``sys_gen_cover_small``
+took 479 s and ``sys_gen_progress_small`` 441 s, so the 600 s limit of a
+proof may need to grow with the load of the machine or with more proofs.
+
+Before the cache, 1,800 of the 1,971 CPU seconds of the planted faults were
+C++ compiles, because each row built its testbench from nothing in a copy of
+the repository, and about 30 s of every build were the Verilator runtime
+library and the precompiled headers. The copy gave every generated file
+different source paths (they are in the assertion messages), so no two rows
+could share an object file, which is why the rows now build from the
+repository's own files.
+
+Coverage is the only step that builds the unit testbenches and the
+top-level testbench without a fault, and it is the test step as well, so no
+model is built twice. Of its CPU time before the cache, about 2,000 s were
+top-level tests, 340 s the top-level coverage build and 460 s the unit
+builds. A profile of ``test_litmus_mp`` gave 67% of its time to the
+Verilated model and 29% to Python. Two C++ settings of the top-level coverage
+build were measured on two cores, and neither was changed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Compile (CPU s)
+     - ``test_litmus_mp`` (CPU s)
+   * - ``OPT_FAST`` ``-Os`` (Verilator's default), ``--output-split 3000``
+     - 282
+     - 62, 65, 69, 73
+   * - ``OPT_FAST`` ``-O2``
+     - 302
+     - 61, 62
+   * - ``OPT_FAST`` ``-O1``
+     - 219
+     - 77, 77
+   * - ``--output-split 20000``
+     - 338
+     - not run
+   * - ``--output-split 1000``
+     - 327
+     - not run
+
+The three optimization levels were compiled from the same generated C++, and
+each test of ``-O2`` or ``-O1`` ran beside one of ``-Os`` on the other core
+(the first two ``-Os`` times beside ``-O2``). The same build with the split
+of 3,000 took 282 s here and 337 s in the second run above, so neither other
+split size is clearly cheaper. ``-O2`` is no faster, and ``-O1`` saves about
+60 s of compile but costs more than that in the 77 top-level tests.

@@ -92,10 +92,13 @@ of `dv/formal` (`make formal`), the planted faults of `dv/mutants`, and
 on Verilator coverage builds and fails below 90% of the RTL's lines or
 branches, on a cover point that no test hit or on any failing test (`make
 test` runs the same suites without coverage). Every step runs even when an
-earlier one failed, and `make ci` ends with the wall-clock time and result of
-each step. Verilator 5.052,
+earlier one failed, and `make ci` ends with the wall-clock time, CPU time and
+result of each step. Verilator 5.052,
 slang, Yosys with `read_slang`, SymbiYosys with Yices and ABC, `verilator_coverage` and Python 3.11
-are expected on the machine. `make model` runs the Rumur models (Debian package `rumur`),
+are expected on the machine, and the Verilator builds go through ccache when it
+is installed (`.ci/run` installs it with `apt-get`). On two cores, with other
+jobs on the machine's other cores, `bash .ci/run` took 30.6 minutes on a clean
+clone, against 120 minutes allowed in CI (see Verification, CI time). `make model` runs the Rumur models (Debian package `rumur`),
 `make synth` the OpenROAD flow (`FLOW_HOME`) up to synthesis, and `make pnr` the
 same flow through routing for one L2 bank and one L1 tile, all three outside CI.
 `make pnr` lays out both units unit by unit, as thirteen blocks (the kept
@@ -220,8 +223,3 @@ after detailed routing, with parasitics extracted from the routed blocks.
 - The crossbar response port is proved at a queue depth of 3 and an age limit
   of 3 (`xbar_rsp_port_small`), not at the built age limit of 16, for which
   PDR gave no result in 7 minutes.
-- `bash .ci/run` took 22.5 minutes on eight cores with 124 minutes of CPU
-  time, so a two-core machine is estimated at about an hour, and at up to
-  115 minutes when other work loads it, close to the 120 minutes of CI (see
-  Verification, CI time). The latest run on a clean clone, on eight cores,
-  took 20.6 minutes (formal 154 s, planted faults 343 s, coverage 737 s).
