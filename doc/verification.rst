@@ -1338,6 +1338,14 @@ alone two at a time, took 225 s on the same machine at a load average of
 about 10. With every proof in, the whole target took 7 minutes 16 seconds
 with two jobs.
 
+``dv/formal/equiv.py`` proves a unit of the working tree equivalent to the
+same unit at an earlier revision, reading both flattened with the RAM wrappers
+as black boxes and proving every output and every register paired by name with
+the Yosys passes ``equiv_make`` and ``equiv_simple``. In this way we proved
+that moving logic into ``rl_l1_xreq``, ``rl_l1_data`` and
+``rl_l2_pipe_stage`` left ``rl_l1_core`` (product sizes, 3.5 minutes) and
+``rl_l2_bank`` (``RL_LAYOUT`` sizes, 16 minutes) unchanged.
+
 FIFO
 ~~~~
 
