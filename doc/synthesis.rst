@@ -253,6 +253,22 @@ Some blocks need a floorplan of their own, which ``syn/config.mk`` sets by
        instead of ``CORE_UTILIZATION``
      - 3,865 ports for 278 µm² of cells. At 40 % the die has a perimeter of
        113 µm, and the pin placer needs 371 µm at its spacing of two tracks.
+   * - ``rl_scope``
+     - Die 110 x 110 µm, core 1 µm inside it, and the ten macros of the
+       parking table placed by ``syn/rl_scope_macros.tcl``
+       (``MACRO_PLACEMENT_TCL``)
+     - Global routing failed at 40 % with the macros of the automatic
+       placement (see Layout runs)
+
+The macros of ``rl_scope`` are fakeregfile_64x64, 8.36 µm wide and 28 µm
+tall, with all 210 pins on one long edge (left in R0, right in MY). The
+script places them as five back-to-back pairs, an R0 macro with an MY macro
+on its right, so that both pin edges of a pair face outwards. Three pairs
+stand with their lower edge at 14 µm (left edges at 14, 47 and 80 µm) and two
+at 66 µm (30 and 63 µm). Every pin edge then faces at least 12 µm of core,
+and every macro stands at least 12 µm inside the core's edge, so no port sits
+over a macro. Neighboring columns of the parking table go into one pair. The
+script fails if the block has other than ten macros.
 
 Layout sizes
 ~~~~~~~~~~~~
@@ -595,6 +611,16 @@ flow's steps, and the memory the peak of the largest step.
      - +327.0 / +837.4
      - +119.8 / +43.3
      - 28 min, 5.8
+   * - ``rl_scope``
+     - 12,649
+     - 15,138
+     - 10
+     - 11,629 (35.5 %)
+     - 16,807 of 16,807
+     - 0
+     - +385.7 / +821.5
+     - +48.2 / +19.7
+     - 48 min, 5.8
    * - ``rl_l1_check``
      - 11,186
      - 11,881
@@ -638,19 +664,42 @@ and ``rl_l1_check`` 91 for 163 in the same step. The run times are sums of the
 flow's steps on a machine shared with other builds, and ``rl_l2_mshr`` spent
 85 minutes and 14.5 GiB in detailed routing.
 
-Of the other nine blocks only ``rl_scope`` has been run, and eight have not been
-laid out. The first run of ``rl_scope``
-stopped in the hold repair after its clock tree, at the flow's buffer limit,
-with 843 endpoints of up to -61 ps left, and the first run of ``rl_l2_mshr``
-stopped there too, with 4,123 endpoints of up to -137 ps. That led to the
-input latency described under Constraints. A later run of ``rl_scope`` was
-stopped in placement so that it would take the new clock tree step. The run
-after it passed the clock tree, where its inputs changed 275.2 ps after the
-edge (tree latency 158.8 ps) and the hold repair added 234 buffers, but global
-routing ended with congestion: 53 overflowed edges, most on M5 and M6, in a
-core of 9,792 µm² at 40 % utilization that also holds the 10 register-file
-macros of the parking table. Where the congestion sits was not examined, and
-a larger core or another macro placement has not been tried.
+``rl_scope`` passes ``make pnr`` with the floorplan of its own described
+under Layout. Its cells after synthesis leave out the ten macros (12,659 cells
+with them). Its inputs were given 103.0 ps after the clock tree (three
+quarters of 137.8 ps), the routed tree has 105.4 ps at the least, and the
+re-timed hold is the flow's own, +48.2 ps at the slow corner and +19.7 ps at
+the fast one. The hold repair after its clock tree added 14 buffers for 14
+endpoints. Detailed routing took 38 of its 48 minutes, while the machine was
+swapping under other layouts.
+
+The first run of ``rl_scope`` stopped in the hold repair after its clock
+tree, at the flow's buffer limit, with 843 endpoints of up to -61 ps left, and
+the first run of ``rl_l2_mshr`` stopped there too, with 4,123 endpoints of up
+to -137 ps. That led to the input latency described under Constraints. A later
+run of ``rl_scope`` was stopped in placement so that it would take the new
+clock tree step. The run after it passed the clock tree, where its inputs
+changed 275.2 ps after the edge (tree latency 158.8 ps) and the hold repair
+added 234 buffers, but global routing ended with congestion: 53 overflowed
+edges, most on M5 and M6, in a core of 9,792 µm² at 40 % utilization with the
+macros of the automatic placement.
+
+We ran that floorplan once more to the end of global routing and read the
+router's congestion report (``congestion.rpt``, one entry per overflowed
+grid cell with its place). The router ended with a total overflow of 523,
+209 of it on M6 and 143 on M5, and every entry lay in the top third of the
+core. The automatic placement had put five macros in a row along the bottom
+edge and five along the top one, 2 µm from the core's edge and 4 µm apart.
+The top row lay under 604 ports of the top edge (mostly ``i_req``, ``o_req``
+and ``i_err_rsp``), whose nets had to cross the macros on M5 to M7 or pass
+around them. In that row two pin edges faced each other across a 4 µm
+channel, and the overflow was worst at that channel and over the macro beside
+it, and along the row's lower edge. The bottom row, where every pin edge
+faced open core or the back of a neighbor, had no overflow. The floorplan of
+Layout, the first one tried, ended global routing with no overflow, with
+140,499 µm of wire against 228,717 µm before.
+
+The remaining eight blocks have no layout figures here.
 
 The first attempt at a layout took the whole bank at the layout sizes (``make
 pnr PNR_DESIGN=rl_l2_bank`` as the target was then). Its floorplan had a core

@@ -49,6 +49,13 @@ export PLACE_DENSITY    ?= 0.60
 ifeq ($(DESIGN_NAME),rl_l2_pipe_front)
   export DIE_AREA  = 0 0 100 100
   export CORE_AREA = 1 1 99 99
+# rl_scope failed global routing at 40 % with its ten parking table macros
+# placed in two rows against the top and bottom edges, under dense ports and
+# with pin edges 4 um apart. Its macros are placed by hand in a larger die.
+else ifeq ($(DESIGN_NAME),rl_scope)
+  export DIE_AREA  = 0 0 110 110
+  export CORE_AREA = 1 1 109 109
+  export MACRO_PLACEMENT_TCL = $(RL_ROOT)/syn/rl_scope_macros.tcl
 else
   export CORE_UTILIZATION ?= 40
 endif
