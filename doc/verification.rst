@@ -2199,46 +2199,50 @@ record per step. A later eight-core run, also before the cache, took
    * - Lint
      - 67
      - 147, 96
-     - 90, 68
+     - 116, 84
    * - Elab
      - 62
      - 133, 48
-     - 71, 30
+     - 111, 39
    * - Model self-tests
      - 11
      - 26, 9
-     - 15, 5
+     - 19, 7
    * - Formal
      - 143
      - 559, 847
-     - 330, 542
+     - 406, 675
    * - Planted faults
      - 379
      - 1,256, 1,971
-     - 322, 590
+     - 319, 610
    * - Coverage
      - 817
      - 1,598, 3,027
-     - 1,170, 2,282
+     - 1,126, 2,191
    * - Total of ``make ci``
      - 1,339
      - 3,413 (56.9 min), 5,998
-     - 1,822 (30.4 min), 3,517
+     - 1,851 (30.9 min), 3,606
 
-With the cache, the whole of ``bash .ci/run`` took 1,836 s (30.6 min),
+With the cache, the whole of ``bash .ci/run`` took 1,869 s (31.2 min),
 including ``apt-get`` and the Python packages, and 516 of the run's 1,032
-compiles came from the cache. The first four steps run side by side, so each
-of their wall-clock times is that of a step sharing the machine. CPU times
-change with the load of the other cores by as much as a third: the formal
-step, whose proofs are the same in both runs, took 847 CPU seconds in the
-second run and 542 in the third, and the top-level tests of the coverage step
-took 1,993 s and 1,532 s added up. On two cores the formal step sets the
-length of the first group, and its time is almost all in the solvers
+compiles came from the cache. A run with the cache on the sources a few
+commits earlier took 1,836 s. The first four steps run side by side, so each
+of their wall-clock times is that of a step sharing the machine.
+
+CPU times change with the load of the other cores by as much as a third. The
+formal step, whose proofs are the same in all these runs, took 847 CPU
+seconds in the second run, 675 in the third and 542 in the one a few commits
+earlier, and the top-level tests of the coverage step took 1,993 s and
+1,528 s added up in the second and third. On two cores the formal step sets
+the length of the first group, and its time is almost all in the solvers
 (``scope_bound``, ``xbar_rsp_port_small`` and ``scope_fair`` took 540 of the
-1,110 s of proofs in the second run). In an earlier run of ``make ci JOBS=2`` on a
-machine whose load average was between 9 and 23, ``sys_gen_cover_small``
-took 479 s and ``sys_gen_progress_small`` 441 s, so the 600 s limit of a
-proof may need to grow with the load of the machine or with more proofs.
+1,110 s of proofs in the second run). In an earlier run of ``make ci JOBS=2``
+on a machine whose load average was between 9 and 23,
+``sys_gen_cover_small`` took 479 s and ``sys_gen_progress_small`` 441 s, so
+the 600 s limit of a proof may need to grow with the load of the machine or
+with more proofs.
 
 Before the cache, 1,800 of the 1,971 CPU seconds of the planted faults were
 C++ compiles, because each row built its testbench from nothing in a copy of
