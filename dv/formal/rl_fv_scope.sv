@@ -257,7 +257,9 @@ module rl_fv_scope
 
   // Request protocol as the checker delivers it: known opcodes, scopes and
   // semantics, one beat for everything but a two-half store, whose second
-  // beat is queued behind its first. A beat is held until taken.
+  // beat is queued behind its first. A beat is held until taken, except that
+  // the checker's fence register may be offered in front of a waiting beat
+  // that is not the second beat of a store.
   logic        open_r;
   cu_req_hdr_t open_hdr_r;
   logic        hold_r;
@@ -300,7 +302,8 @@ module rl_fv_scope
         assume ((i_req.hdr.op == OP_STORE) || (i_req.hdr.op == OP_ATOMIC) || !i_req.half);
       end
       if (hold_r) begin
-        assume (i_req_valid && (i_req == hold_req_r));
+        assume (i_req_valid && ((i_req == hold_req_r)
+                || (!open_r && (hold_req_r.hdr.op != OP_FENCE) && (i_req.hdr.op == OP_FENCE))));
       end
     end
   end

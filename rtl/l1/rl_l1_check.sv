@@ -2,7 +2,9 @@
 // three-beat queue for the L1 pipeline, and every other request is answered
 // here with one error beat. The first beat of a two-beat store sits at the
 // queue tail, hidden from the pipeline, until its second beat has been checked,
-// and it is taken back out if either beat is bad.
+// and it is taken back out if either beat is bad. A fence whose warp has
+// nothing queued goes into a one-entry fence register instead, which is
+// offered ahead of the queue, so the fence does not wait behind other warps.
 module rl_l1_check
   import rl_pkg::*;
 (
@@ -65,6 +67,23 @@ module rl_l1_check
   logic        [     PTR_W-1:0] rd_ptr_r;
   logic        [     CNT_W-1:0] count_r;
   logic                         tail_wait_r;
+
+  logic        [     DEPTH-1:0] occupied;
+  logic                         warp_queued;
+  logic                         queue_valid;
+  cu_req_t                      head;
+  logic                         mid_store_r;
+  logic                         mid_store_nxt;
+
+  logic                         fence_load;
+  logic                         fence_take;
+  logic                         fence_valid_r;
+  logic                         fence_valid_nxt;
+  logic                         fence_out_r;
+  logic        [    WARP_W-1:0] fence_warp_r;
+  logic        [     TAG_W-1:0] fence_tag_r;
+  logic        [           1:0] fence_scope_r;
+  logic        [           1:0] fence_sem_r;
 
   logic                         err_rsp_valid_r;
   cu_rsp_t                      err_rsp_r;
@@ -135,15 +154,35 @@ module rl_l1_check
     bad_store_second = !is_store || bad_lanes || !i_cu_req.half || !i_cu_req.last;
   end
 
+  // Queue entries holding the warp of the incoming beat
+  always_comb begin
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      logic [PTR_W-1:0] offset;
+      if (PTR_W'(entry) >= rd_ptr_r) begin
+        offset = PTR_W'(entry) - rd_ptr_r;
+      end else begin
+        offset = PTR_W'(entry + DEPTH) - rd_ptr_r;
+      end
+      occupied[entry] = (CNT_W'(offset) < count_r);
+    end
+    warp_queued = 1'b0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      if (occupied[entry] && queue_r[entry].hdr.warp == hdr.warp) begin
+        warp_queued = 1'b1;
+      end
+    end
+  end
+
   // Beat outcome
   assign accept = i_cu_req_valid && o_cu_req_ready;
 
   always_comb begin
-    pend_nxt = pend_r;
-    push     = 1'b0;
-    unpush   = 1'b0;
-    wait_set = 1'b0;
-    rsp_now  = 1'b0;
+    pend_nxt   = pend_r;
+    push       = 1'b0;
+    unpush     = 1'b0;
+    wait_set   = 1'b0;
+    rsp_now    = 1'b0;
+    fence_load = 1'b0;
     if (accept) begin
       if (pend_r == PEND_NONE) begin
         if (is_store && !i_cu_req.last) begin
@@ -156,6 +195,8 @@ module rl_l1_check
           end
         end else if (bad_hdr || bad_store_first || bad_atomic) begin
           rsp_now = 1'b1;
+        end else if (is_fence && !fence_valid_r && !warp_queued) begin
+          fence_load = 1'b1;
         end else begin
           push = 1'b1;
         end
@@ -175,23 +216,51 @@ module rl_l1_check
   assign o_cu_req_ready = i_rst_n && init_r && (count_r != CNT_W'(DEPTH))
                        && (!err_rsp_valid_r || i_err_rsp_ready);
 
-  // Queue towards the pipeline
-  assign o_req_valid = (count_r != '0) && !(tail_wait_r && count_r == CNT_W'(1));
-  assign o_req = queue_r[rd_ptr_r];
-  assign pop = o_req_valid && i_req_ready;
+  // Towards the pipeline, the fence register ahead of the queue head. The
+  // select is a register, so the fence adds one multiplexer to the request
+  // path. The fence is never offered between the two beats of a store.
+  assign head = queue_r[rd_ptr_r];
+  assign queue_valid = (count_r != '0) && !(tail_wait_r && count_r == CNT_W'(1));
+  assign o_req_valid = fence_out_r || queue_valid;
+  assign pop = queue_valid && !fence_out_r && i_req_ready;
+  assign fence_take = fence_out_r && i_req_ready;
+
+  always_comb begin
+    o_req = head;
+    if (fence_out_r) begin
+      o_req.hdr.warp  = fence_warp_r;
+      o_req.hdr.tag   = fence_tag_r;
+      o_req.hdr.op    = OP_FENCE;
+      o_req.hdr.scope = fence_scope_r;
+      o_req.hdr.sem   = fence_sem_r;
+      o_req.half      = 1'b0;
+      o_req.last      = 1'b1;
+    end
+  end
+
+  always_comb begin
+    mid_store_nxt   = pop ? !head.last : mid_store_r;
+    fence_valid_nxt = fence_load || (fence_valid_r && !fence_take);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_r      <= 1'b0;
-      pend_r      <= PEND_NONE;
-      wr_ptr_r    <= '0;
-      rd_ptr_r    <= '0;
-      count_r     <= '0;
-      tail_wait_r <= 1'b0;
+      init_r        <= 1'b0;
+      pend_r        <= PEND_NONE;
+      wr_ptr_r      <= '0;
+      rd_ptr_r      <= '0;
+      count_r       <= '0;
+      tail_wait_r   <= 1'b0;
+      mid_store_r   <= 1'b0;
+      fence_valid_r <= 1'b0;
+      fence_out_r   <= 1'b0;
     end else begin
-      init_r   <= i_init_done;
-      pend_r   <= pend_nxt;
-      rd_ptr_r <= pop ? ptr_inc(rd_ptr_r) : rd_ptr_r;
+      init_r        <= i_init_done;
+      pend_r        <= pend_nxt;
+      mid_store_r   <= mid_store_nxt;
+      fence_valid_r <= fence_valid_nxt;
+      fence_out_r   <= fence_valid_nxt && !mid_store_nxt;
+      rd_ptr_r      <= pop ? ptr_inc(rd_ptr_r) : rd_ptr_r;
       if (push) begin
         wr_ptr_r <= ptr_inc(wr_ptr_r);
       end else if (unpush) begin
@@ -209,6 +278,15 @@ module rl_l1_check
   always_ff @(posedge i_clk) begin
     if (push) begin
       queue_r[wr_ptr_r] <= i_cu_req;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fence_load) begin
+      fence_warp_r  <= hdr.warp;
+      fence_tag_r   <= hdr.tag;
+      fence_scope_r <= hdr.scope;
+      fence_sem_r   <= hdr.sem;
     end
   end
 
@@ -254,10 +332,12 @@ module rl_l1_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unpush |-> tail_wait_r && count_r != '0)
   else $error("rl_l1_check: removing a beat that is not a held store beat");
 
+  // The queue head stays until it is taken, but the fence register may be
+  // offered in front of it for a cycle
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_req_valid && !i_req_ready |=> o_req_valid && $stable(
-      o_req
+    queue_valid && !pop |=> queue_valid && $stable(
+      head
   ))
   else $error("rl_l1_check: request changed before it was taken");
 
@@ -271,6 +351,47 @@ module rl_l1_check
   a_one_error_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsp_now && push))
   else $error("rl_l1_check: request both queued and answered with an error");
+
+  // Fence register
+  logic fence_warp_queued;
+
+  always_comb begin
+    fence_warp_queued = 1'b0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      if (occupied[entry] && queue_r[entry].hdr.warp == fence_warp_r) begin
+        fence_warp_queued = 1'b1;
+      end
+    end
+  end
+
+  a_fence_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_valid_r |-> !fence_warp_queued)
+  else $error("rl_l1_check: fence register holds a warp that also has a queued request");
+
+  a_fence_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_load |-> !fence_valid_r && !push)
+  else $error("rl_l1_check: fence written over a waiting fence");
+
+  a_fence_outside_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_out_r |-> fence_valid_r && !mid_store_r)
+  else $error("rl_l1_check: fence offered between the beats of a store");
+
+  a_fence_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fence_out_r && !i_req_ready |=> fence_out_r && $stable(
+      o_req.hdr.warp
+  ) && $stable(
+      o_req.hdr.tag
+  ) && $stable(
+      o_req.hdr.scope
+  ) && $stable(
+      o_req.hdr.sem
+  ))
+  else $error("rl_l1_check: fence changed before it was taken");
+
+  a_fence_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_valid_r && !mid_store_r |-> fence_out_r)
+  else $error("rl_l1_check: waiting fence not offered");
 `endif
 
 endmodule
