@@ -80,6 +80,7 @@ module rl_scope
 
   localparam int unsigned CNT_W = 8;
   localparam int unsigned STAMP_W = RELEASE_WAIT_W + 1;
+  localparam int unsigned REACH_W = $clog2(2 * N_WARP);
 
   typedef enum logic [1:0] {
     ACQ_NONE,
@@ -97,114 +98,125 @@ module rl_scope
   typedef logic [STAMP_W-1:0] stamp_t;
 
   // Request decode
-  logic    [       LADDR_W-1:0]            in_laddr;
-  logic                                    in_fence;
-  logic                                    in_release;
-  logic                                    in_acquire;
-  logic                                    in_park;
-  logic                                    in_forward;
-  acq_e                                    in_acq_kind;
-  logic    [    WARP_IDX_W-1:0]            in_row;
-  logic                                    in_pipe;
-  logic                                    look_parked;
-  logic                                    look_line;
-  logic                                    stall;
-  logic                                    in_take;
-  logic                                    fence_take;
-  logic                                    park_in;
-  logic                                    forward_take;
-  logic                                    forward_block;
-  logic                                    mid_store_r;
-  logic    [        N_WARP-1:0]            pipe_has;
+  logic    [       LADDR_W-1:0]              in_laddr;
+  logic                                      in_fence;
+  logic                                      in_release;
+  logic                                      in_acquire;
+  logic                                      in_park;
+  logic                                      in_forward;
+  acq_e                                      in_acq_kind;
+  logic    [    WARP_IDX_W-1:0]              in_row;
+  logic                                      in_pipe;
+  logic                                      look_parked;
+  logic                                      look_line;
+  logic                                      stall;
+  logic                                      in_take;
+  logic                                      fence_take;
+  logic                                      park_in;
+  logic                                      forward_take;
+  logic                                      forward_block;
+  logic                                      mid_store_r;
+  logic    [        N_WARP-1:0]              pipe_has;
 
   // Parked releases
-  logic    [        N_WARP-1:0]            parked;
-  logic    [        N_WARP-1:0]            park_epoch_r;
-  logic    [        N_WARP-1:0]            park_acq_r;
-  logic    [        N_WARP-1:0]            park_ready;
-  logic                                    park_allow;
-  logic                                    park_busy;
-  logic                                    park_req_valid;
-  cu_req_t                                 park_req;
-  logic                                    park_take;
-  logic                                    park_done;
-  logic                                    park_sys;
+  logic    [        N_WARP-1:0]              parked;
+  logic    [        N_WARP-1:0]              park_epoch_r;
+  logic    [        N_WARP-1:0]              park_acq_r;
+  logic    [        N_WARP-1:0]              park_ready;
+  logic                                      park_allow;
+  logic                                      park_busy;
+  logic                                      park_req_valid;
+  cu_req_t                                   park_req;
+  logic                                      park_take;
+  logic                                      park_done;
+  logic                                      park_sys;
 
   // Load ordering
-  logic    [        N_WARP-1:0]            loads_clear;
-  logic    [        N_WARP-1:0]            snap_clear;
-  logic                                    event_busy;
-  logic    [        WARP_W-1:0]            event_warp;
-  logic                                    snap;
+  logic    [        N_WARP-1:0]              loads_clear;
+  logic    [        N_WARP-1:0]              snap_clear;
+  logic                                      event_busy;
+  logic    [        WARP_W-1:0]              event_warp;
+  logic                                      snap;
 
   // Epochs and acknowledgment counters
-  logic    [        N_WARP-1:0]            epoch_r;
-  count_t  [        N_WARP-1:0][      1:0] count_r;
-  logic    [        N_WARP-1:0][      1:0] count_zero;
-  logic                                    out_epoch;
-  logic                                    count_inc;
-  logic    [        WARP_W-1:0]            inc_warp;
-  logic                                    inc_epoch;
-  logic                                    count_dec;
-  logic                                    count_same;
-  count_t                                  inc_value;
-  count_t                                  dec_value;
-  logic                                    flip;
+  logic    [        N_WARP-1:0]              epoch_r;
+  count_t  [        N_WARP-1:0][        1:0] count_r;
+  logic    [        N_WARP-1:0][        1:0] count_zero;
+  logic                                      out_epoch;
+  logic                                      count_inc;
+  logic    [        WARP_W-1:0]              inc_warp;
+  logic                                      inc_epoch;
+  logic                                      count_dec;
+  logic                                      count_same;
+  count_t                                    inc_value;
+  count_t                                    dec_value;
+  logic                                      flip;
 
   // Fence table
-  logic    [        N_WARP-1:0]            fence_valid_r;
-  logic    [        N_WARP-1:0][TAG_W-1:0] fence_tag_r;
-  logic    [        N_WARP-1:0]            fence_release_r;
-  logic    [        N_WARP-1:0]            fence_epoch_r;
-  acq_e    [        N_WARP-1:0]            fence_acq_r;
-  logic    [        N_WARP-1:0]            fence_sys_done_r;
-  logic    [        N_WARP-1:0]            fence_go;
-  logic    [        N_WARP-1:0]            fence_ready;
-  logic    [        N_WARP-1:0]            sys_want;
-  logic                                    fence_load;
-  logic                                    fence_fire;
-  logic    [        WARP_W-1:0]            fence_pick;
-  logic    [        N_WARP-1:0]            fence_after_r;
-  logic                                    fence_rsp_valid_r;
-  cu_rsp_t                                 fence_rsp_r;
-  logic                                    fence_flash_r;
+  logic    [        N_WARP-1:0]              fence_valid_r;
+  logic    [        N_WARP-1:0][  TAG_W-1:0] fence_tag_r;
+  logic    [        N_WARP-1:0]              fence_release_r;
+  logic    [        N_WARP-1:0]              fence_epoch_r;
+  acq_e    [        N_WARP-1:0]              fence_acq_r;
+  logic    [        N_WARP-1:0]              fence_sys_done_r;
+  logic    [        N_WARP-1:0]              fence_go;
+  logic    [        N_WARP-1:0]              fence_ready;
+  logic    [        N_WARP-1:0]              sys_want;
+  logic                                      fence_load;
+  logic                                      fence_fire;
+  logic    [        WARP_W-1:0]              fence_pick;
+  logic    [        N_WARP-1:0]              fence_after_r;
+  logic    [        WARP_W-1:0]              rr_pick;
+
+  // Express pick of a fence whose last older acknowledgment just left
+  logic                                      express_set;
+  logic                                      express_r;
+  logic    [        WARP_W-1:0]              express_warp_r;
+  logic    [        N_WARP-1:0]              express_below;
+  logic    [        N_WARP-1:0]              express_skip;
+  logic    [        N_WARP-1:0]              express_unsafe;
+  logic                                      express_hit;
+  logic    [        N_WARP-1:0][REACH_W-1:0] reach_r;
+  logic                                      fence_rsp_valid_r;
+  cu_rsp_t                                   fence_rsp_r;
+  logic                                      fence_flash_r;
 
   // Clear pass of the last parked release
-  logic                                    clear_valid_r;
-  logic    [       LADDR_W-1:0]            clear_laddr_r;
-  logic    [      N_SECTOR-1:0]            clear_sectors_r;
+  logic                                      clear_valid_r;
+  logic    [       LADDR_W-1:0]              clear_laddr_r;
+  logic    [      N_SECTOR-1:0]              clear_sectors_r;
 
   // Acquire accesses waiting for their response
-  logic    [        N_WARP-1:0]            acq_valid_r;
-  logic    [        N_WARP-1:0]            acq_sys_r;
-  logic    [        N_WARP-1:0][TAG_W-1:0] acq_tag_r;
-  logic                                    acq_set;
-  logic    [        WARP_W-1:0]            acq_set_warp;
-  logic                                    acq_set_sys;
-  logic    [         TAG_W-1:0]            acq_set_tag;
-  logic                                    beat_acq;
-  logic                                    beat_sys;
-  logic                                    beat_done;
+  logic    [        N_WARP-1:0]              acq_valid_r;
+  logic    [        N_WARP-1:0]              acq_sys_r;
+  logic    [        N_WARP-1:0][  TAG_W-1:0] acq_tag_r;
+  logic                                      acq_set;
+  logic    [        WARP_W-1:0]              acq_set_warp;
+  logic                                      acq_set_sys;
+  logic    [         TAG_W-1:0]              acq_set_tag;
+  logic                                      beat_acq;
+  logic                                      beat_sys;
+  logic                                      beat_done;
 
   // Generation advance, one at a time
-  sys_e                                    sys_state_r;
-  logic                                    sys_for_rsp_r;
-  logic    [        WARP_W-1:0]            sys_warp_r;
-  logic    [        WARP_W-1:0]            sys_pick;
-  logic    [        N_WARP-1:0]            sys_after_r;
-  logic                                    sys_done;
-  logic                                    sys_beat_turn;
+  sys_e                                      sys_state_r;
+  logic                                      sys_for_rsp_r;
+  logic    [        WARP_W-1:0]              sys_warp_r;
+  logic    [        WARP_W-1:0]              sys_pick;
+  logic    [        N_WARP-1:0]              sys_after_r;
+  logic                                      sys_done;
+  logic                                      sys_beat_turn;
 
   // Release wait
-  stamp_t                                  now_r;
-  stamp_t  [        N_WARP-1:0]            stamp_r;
-  logic                                    fence_release_done;
-  stamp_t                                  fence_wait;
-  stamp_t                                  park_wait;
-  logic    [RELEASE_WAIT_W-1:0]            fence_wait_sat;
-  logic    [RELEASE_WAIT_W-1:0]            park_wait_sat;
-  logic                                    release_valid_r;
-  logic    [RELEASE_WAIT_W-1:0]            release_wait_r;
+  stamp_t                                    now_r;
+  stamp_t  [        N_WARP-1:0]              stamp_r;
+  logic                                      fence_release_done;
+  stamp_t                                    fence_wait;
+  stamp_t                                    park_wait;
+  logic    [RELEASE_WAIT_W-1:0]              fence_wait_sat;
+  logic    [RELEASE_WAIT_W-1:0]              park_wait_sat;
+  logic                                      release_valid_r;
+  logic    [RELEASE_WAIT_W-1:0]              release_wait_r;
 
   function automatic logic [RELEASE_WAIT_W-1:0] saturate(input stamp_t wait_cycles);
     return wait_cycles[STAMP_W-1] ? '1 : wait_cycles[RELEASE_WAIT_W-1:0];
@@ -383,7 +395,71 @@ module rl_scope
       fence_ready[warp] = fence_go[warp] && (fence_acq_r[warp] != ACQ_SYSTEM || fence_sys_done_r[warp]);
     end
     fence_fire = (fence_ready != '0) && fence_load;
-    fence_pick = warp_next(fence_ready, fence_after_r);
+    rr_pick = warp_next(fence_ready, fence_after_r);
+    fence_pick = express_hit ? express_warp_r : rr_pick;
+  end
+
+  // Express pick. An acknowledgment that takes the old-epoch counter of a
+  // waiting release fence to zero makes that warp the pick of the next cycle,
+  // ahead of the round robin. The pick then moves the round-robin pointer to
+  // the express warp, which jumps over the ready fences between the pointer
+  // and that warp. A ready fence may be jumped over only while it has been
+  // passed no more often than there are warps between it and the express
+  // warp, so no ready fence is passed more than N_WARP - 1 times. reach_r
+  // holds the warp number plus one plus the answers picked since the fence
+  // became ready.
+  assign express_set = count_dec && !count_same && (dec_value == '0) && fence_valid_r[warp_idx(
+      i_cu_rsp_warp
+  )] && fence_release_r[warp_idx(
+      i_cu_rsp_warp
+  )] && (fence_epoch_r[warp_idx(
+      i_cu_rsp_warp
+  )] == i_cu_rsp_epoch) && (fence_acq_r[warp_idx(
+      i_cu_rsp_warp
+  )] != ACQ_SYSTEM);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      express_r      <= 1'b0;
+      express_warp_r <= '0;
+    end else if (express_set) begin
+      express_r      <= 1'b1;
+      express_warp_r <= i_cu_rsp_warp;
+    end else if (fence_fire && fence_pick == express_warp_r) begin
+      express_r <= 1'b0;
+    end
+  end
+
+  // Jumped-over fences and their budget, from registers only
+  always_comb begin
+    for (int unsigned warp = 0; warp < N_WARP; warp++) begin
+      express_below[warp] = WARP_W'(warp) < express_warp_r;
+      if (fence_after_r[warp_idx(express_warp_r)]) begin
+        express_skip[warp] = fence_after_r[warp] && express_below[warp];
+      end else begin
+        express_skip[warp] = fence_after_r[warp] || express_below[warp];
+      end
+      if (express_below[warp]) begin
+        express_unsafe[warp] = express_skip[warp] && (reach_r[warp] > REACH_W'(express_warp_r));
+      end else begin
+        express_unsafe[warp] = express_skip[warp]
+                            && (reach_r[warp] > REACH_W'(express_warp_r) + REACH_W'(N_WARP));
+      end
+    end
+  end
+
+  assign express_hit = express_r && fence_ready[warp_idx(
+      express_warp_r
+  )] && ((fence_ready & express_unsafe) == '0);
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned warp = 0; warp < N_WARP; warp++) begin
+      if (!i_rst_n || !fence_ready[warp] || (fence_fire && fence_pick == WARP_W'(warp))) begin
+        reach_r[warp] <= REACH_W'(warp + 1);
+      end else if (fence_fire) begin
+        reach_r[warp] <= reach_r[warp] + 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -600,11 +676,11 @@ module rl_scope
   assign o_release_wait  = release_wait_r;
 
 `ifndef SYNTHESIS
-  logic in_warp_busy;
-  logic flip_into_zero;
+  logic   in_warp_busy;
+  logic   flip_into_zero;
   count_t inc_before;
   count_t dec_before;
-  logic fence_slot_free;
+  logic   fence_slot_free;
 
   assign in_warp_busy = fence_valid_r[in_row] || acq_valid_r[in_row]
                      || (fence_rsp_valid_r && fence_rsp_r.warp == i_req.hdr.warp);
@@ -679,16 +755,43 @@ module rl_scope
   logic park_old_zero;
 
   assign fence_old_zero = count_zero[warp_idx(fence_pick)][fence_epoch_r[warp_idx(fence_pick)]];
-  assign park_old_zero  = count_zero[warp_idx(park_req.hdr.warp)][park_epoch_r[warp_idx(park_req.hdr.warp)]];
+  assign park_old_zero = count_zero[warp_idx(
+      park_req.hdr.warp
+  )][park_epoch_r[warp_idx(
+      park_req.hdr.warp
+  )]];
 
   a_fence_after_acks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fence_fire && fence_release_r[warp_idx(fence_pick)] |-> fence_old_zero)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_fire && fence_release_r[warp_idx(
+      fence_pick
+  )] |-> fence_old_zero)
   else $error("rl_scope: release fence answered with an older store unacknowledged");
 
   a_park_after_acks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_req_valid |-> park_old_zero)
   else $error("rl_scope: parked release issued with an older store unacknowledged");
+
+  // Express pick: only a ready fence, and no ready fence passed more than
+  // N_WARP - 1 times
+  a_express_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) express_hit |-> fence_valid_r[warp_idx(
+      express_warp_r
+  )] && fence_release_r[warp_idx(
+      express_warp_r
+  )])
+  else $error("rl_scope: express pick of a warp without a waiting release fence");
+
+  logic [N_WARP-1:0] over_budget;
+
+  always_comb begin
+    for (int unsigned warp = 0; warp < N_WARP; warp++) begin
+      over_budget[warp] = fence_ready[warp] && (reach_r[warp] > REACH_W'(warp + N_WARP));
+    end
+  end
+
+  a_fence_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) over_budget == '0)
+  else $error("rl_scope: ready fence passed by more answers than there are other warps");
 `endif
 
 endmodule
