@@ -516,7 +516,8 @@ module rl_fv_scope
   end
 
   // Reachability: releases that waited for an older acknowledgment, a parked
-  // one while younger stores of its warp are in flight
+  // one while younger stores of its warp are in flight, and an express pick
+  // ahead of the fence the round robin would have answered
   logic [N_WARP-1:0] waited_r;
 
   always_ff @(posedge i_clk) begin
@@ -535,6 +536,8 @@ module rl_fv_scope
       c_fence_after_acks : cover (done[0] && pend_fence_r[0] && waited_r[0]);
       c_park_after_acks : cover (done[1] && !pend_fence_r[1] && waited_r[1]
                                  && ((younger_r[1][0] != '0) || (younger_r[1][1] != '0)));
+      c_express_ahead : cover (u_scope.express_hit && u_scope.fence_fire
+                               && (u_scope.rr_pick != u_scope.express_warp_r));
     end
   end
 
