@@ -2,9 +2,10 @@
 // three-beat queue for the L1 pipeline, and every other request is answered
 // here with one error beat. The first beat of a two-beat store sits at the
 // queue tail, hidden from the pipeline, until its second beat has been checked,
-// and it is taken back out if either beat is bad. A fence whose warp has
-// nothing queued goes into a one-entry fence register instead, which is
-// offered ahead of the queue, so the fence does not wait behind other warps.
+// and it is taken back out if either beat is bad. A fence goes into a
+// one-entry fence register instead when that is free. Once the requests of its
+// own warp have left the queue, the register is offered ahead of the queue
+// head, so the fence does not wait behind requests of other warps.
 module rl_l1_check
   import rl_pkg::*;
 (
@@ -28,6 +29,8 @@ module rl_l1_check
   localparam int unsigned PTR_W = 2;
   localparam int unsigned CNT_W = 2;
   localparam int unsigned SECTOR_BYTES_W = 32;
+  localparam int unsigned PASS_LIMIT = N_WARP;
+  localparam int unsigned PASS_W = $clog2(PASS_LIMIT + 1);
 
   typedef enum logic [1:0] {
     PEND_NONE,
@@ -69,12 +72,15 @@ module rl_l1_check
   logic                         tail_wait_r;
 
   logic        [     DEPTH-1:0] occupied;
-  logic                         warp_queued;
   logic                         queue_valid;
   cu_req_t                      head;
   logic                         mid_store_r;
   logic                         mid_store_nxt;
 
+  logic        [     DEPTH-1:0] own_r;
+  logic        [     DEPTH-1:0] own_nxt;
+  logic        [    PASS_W-1:0] pass_r;
+  logic                         fence_room;
   logic                         fence_load;
   logic                         fence_take;
   logic                         fence_valid_r;
@@ -154,7 +160,7 @@ module rl_l1_check
     bad_store_second = !is_store || bad_lanes || !i_cu_req.half || !i_cu_req.last;
   end
 
-  // Queue entries holding the warp of the incoming beat
+  // Occupied queue entries
   always_comb begin
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
       logic [PTR_W-1:0] offset;
@@ -164,12 +170,6 @@ module rl_l1_check
         offset = PTR_W'(entry + DEPTH) - rd_ptr_r;
       end
       occupied[entry] = (CNT_W'(offset) < count_r);
-    end
-    warp_queued = 1'b0;
-    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      if (occupied[entry] && queue_r[entry].hdr.warp == hdr.warp) begin
-        warp_queued = 1'b1;
-      end
     end
   end
 
@@ -195,7 +195,7 @@ module rl_l1_check
           end
         end else if (bad_hdr || bad_store_first || bad_atomic) begin
           rsp_now = 1'b1;
-        end else if (is_fence && !fence_valid_r && !warp_queued) begin
+        end else if (is_fence && fence_room) begin
           fence_load = 1'b1;
         end else begin
           push = 1'b1;
@@ -225,6 +225,11 @@ module rl_l1_check
   assign pop = queue_valid && !fence_out_r && i_req_ready;
   assign fence_take = fence_out_r && i_req_ready;
 
+  // The register takes a new fence as the old one leaves. A queue head lets
+  // at most PASS_LIMIT fences go ahead of it, then the register is not
+  // refilled until the head has left.
+  assign fence_room = (!fence_valid_r || fence_take) && (pass_r != PASS_W'(PASS_LIMIT));
+
   always_comb begin
     o_req = head;
     if (fence_out_r) begin
@@ -238,9 +243,20 @@ module rl_l1_check
     end
   end
 
+  // Queue entries of the fence's own warp, which it must not pass
   always_comb begin
     mid_store_nxt   = pop ? !head.last : mid_store_r;
     fence_valid_nxt = fence_load || (fence_valid_r && !fence_take);
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      if (fence_load) begin
+        own_nxt[entry] = occupied[entry] && (queue_r[entry].hdr.warp == hdr.warp);
+      end else begin
+        own_nxt[entry] = own_r[entry];
+      end
+      if (pop && PTR_W'(entry) == rd_ptr_r) begin
+        own_nxt[entry] = 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -254,13 +270,21 @@ module rl_l1_check
       mid_store_r   <= 1'b0;
       fence_valid_r <= 1'b0;
       fence_out_r   <= 1'b0;
+      own_r         <= '0;
+      pass_r        <= '0;
     end else begin
       init_r        <= i_init_done;
       pend_r        <= pend_nxt;
       mid_store_r   <= mid_store_nxt;
       fence_valid_r <= fence_valid_nxt;
-      fence_out_r   <= fence_valid_nxt && !mid_store_nxt;
-      rd_ptr_r      <= pop ? ptr_inc(rd_ptr_r) : rd_ptr_r;
+      fence_out_r   <= fence_valid_nxt && !mid_store_nxt && (own_nxt == '0);
+      own_r         <= own_nxt;
+      if (pop) begin
+        pass_r <= '0;
+      end else if (fence_take && queue_valid) begin
+        pass_r <= pass_r + 1'b1;
+      end
+      rd_ptr_r <= pop ? ptr_inc(rd_ptr_r) : rd_ptr_r;
       if (push) begin
         wr_ptr_r <= ptr_inc(wr_ptr_r);
       end else if (unpush) begin
@@ -275,8 +299,11 @@ module rl_l1_check
     end
   end
 
+  // Every accepted beat is written into the free entry at the tail, and only
+  // a push keeps it there. This keeps the fence register's choice, which
+  // depends on the scope engine taking the old fence, off the write enable.
   always_ff @(posedge i_clk) begin
-    if (push) begin
+    if (accept) begin
       queue_r[wr_ptr_r] <= i_cu_req;
     end
   end
@@ -364,17 +391,29 @@ module rl_l1_check
     end
   end
 
+  // The CU sends nothing of a warp behind its fence, so the marked entries
+  // are exactly the queued requests of the fence's warp
+  a_fence_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fence_valid_r |-> (own_r != '0) == fence_warp_queued)
+  else $error("rl_l1_check: own-warp marks of the fence register out of step with the queue");
+
   a_fence_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_valid_r |-> !fence_warp_queued)
-  else $error("rl_l1_check: fence register holds a warp that also has a queued request");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_out_r |-> !fence_warp_queued)
+  else $error("rl_l1_check: fence offered while a request of its warp is queued");
 
   a_fence_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_load |-> !fence_valid_r && !push)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fence_load |-> (!fence_valid_r || fence_take) && !push)
   else $error("rl_l1_check: fence written over a waiting fence");
 
   a_fence_outside_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_out_r |-> fence_valid_r && !mid_store_r)
   else $error("rl_l1_check: fence offered between the beats of a store");
+
+  a_head_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_r <= PASS_W'(PASS_LIMIT))
+  else $error("rl_l1_check: queue head passed by too many fences");
 
   a_fence_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -390,7 +429,8 @@ module rl_l1_check
   else $error("rl_l1_check: fence changed before it was taken");
 
   a_fence_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_valid_r && !mid_store_r |-> fence_out_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fence_valid_r && !mid_store_r && (own_r == '0) |-> fence_out_r)
   else $error("rl_l1_check: waiting fence not offered");
 `endif
 
