@@ -169,7 +169,13 @@ module rl_scope
   logic    [        WARP_W-1:0]              rr_pick;
 
   // Express pick of a fence whose last older acknowledgment just left
-  logic                                      express_set;
+  logic    [    WARP_IDX_W-1:0]              ack_row;
+  logic                                      ack_zero;
+  logic                                      zero_r;
+  logic    [        WARP_W-1:0]              zero_warp_r;
+  logic                                      zero_epoch_r;
+  logic                                      express_wait;
+  logic                                      express_late;
   logic                                      express_r;
   logic    [        WARP_W-1:0]              express_warp_r;
   logic    [        N_WARP-1:0]              express_below;
@@ -408,25 +414,42 @@ module rl_scope
   // warp, so no ready fence is passed more than N_WARP - 1 times. reach_r
   // holds the warp number plus one plus the answers picked since the fence
   // became ready.
-  assign express_set = count_dec && !count_same && (dec_value == '0) && fence_valid_r[warp_idx(
-      i_cu_rsp_warp
-  )] && fence_release_r[warp_idx(
-      i_cu_rsp_warp
-  )] && (fence_epoch_r[warp_idx(
-      i_cu_rsp_warp
-  )] == i_cu_rsp_epoch) && (fence_acq_r[warp_idx(
-      i_cu_rsp_warp
-  )] != ACQ_SYSTEM);
+  //
+  // A fence that arrives with or just after its last older acknowledgment is
+  // not in the table yet when the counter drops to zero, so the zeroing
+  // acknowledgment is kept for one cycle and checked against the fence taken
+  always_comb begin
+    ack_row = warp_idx(i_cu_rsp_warp);
+    ack_zero = count_dec && !count_same && (dec_value == '0);
+    express_wait = ack_zero && fence_valid_r[ack_row] && fence_release_r[ack_row]
+                && (fence_epoch_r[ack_row] == i_cu_rsp_epoch) && (fence_acq_r[ack_row] != ACQ_SYSTEM);
+    express_late = fence_take && in_release && (in_acq_kind != ACQ_SYSTEM)
+                && ((ack_zero && (i_cu_rsp_warp == i_req.hdr.warp)
+                     && (i_cu_rsp_epoch == epoch_r[in_row]))
+                    || (zero_r && (zero_warp_r == i_req.hdr.warp)
+                        && (zero_epoch_r == epoch_r[in_row])));
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      zero_r         <= 1'b0;
+      zero_warp_r    <= '0;
+      zero_epoch_r   <= 1'b0;
       express_r      <= 1'b0;
       express_warp_r <= '0;
-    end else if (express_set) begin
-      express_r      <= 1'b1;
-      express_warp_r <= i_cu_rsp_warp;
-    end else if (fence_fire && fence_pick == express_warp_r) begin
-      express_r <= 1'b0;
+    end else begin
+      zero_r       <= ack_zero;
+      zero_warp_r  <= i_cu_rsp_warp;
+      zero_epoch_r <= i_cu_rsp_epoch;
+      if (express_wait) begin
+        express_r      <= 1'b1;
+        express_warp_r <= i_cu_rsp_warp;
+      end else if (express_late) begin
+        express_r      <= 1'b1;
+        express_warp_r <= i_req.hdr.warp;
+      end else if (fence_fire && fence_pick == express_warp_r) begin
+        express_r <= 1'b0;
+      end
     end
   end
 
