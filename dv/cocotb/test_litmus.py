@@ -52,7 +52,7 @@ LATE_FENCE_DELAY = (4, 28)
 RIVAL_WARPS = tuple(range(24, 32))
 # Beats of the tile's request queue, which a fence passes before its table
 REQUEST_QUEUE_BEATS = 3
-MIN_BEHIND = 100
+MIN_CONTENDED = 100
 
 
 # Words and requests
@@ -1615,6 +1615,7 @@ class FenceBursts:
         self.rivals = Counter()
         self.idle = 0
         self.neighbours = 0
+        self.contended = 0
 
     def _stores(self, warp, bank):
         test = self.test
@@ -1716,6 +1717,7 @@ class FenceBursts:
             answers = [cycle for key, cycle in answered.items() if key != id(release) and cycle is not None]
             wait, ahead = self._wait(cu, release, acked, done, accepted, answers)
             self.neighbours += sum(abs(other - acked) <= 1 for other in acks) > 1
+            self.contended += any(acked < cycle < done for cycle in answers)
             self.delays.setdefault((traffic, wait), Counter())[done - acked] += 1
             worst = self.worst.get(wait)
             if worst is None or done - acked > worst[0]:
@@ -1750,6 +1752,8 @@ class FenceBursts:
             log.info("  any traffic, %s: %d trials, cycles %s", wait, sum(delays.values()),
                      ", ".join(f"{delay}: {count}" for delay, count in sorted(delays.items())) or "none")
         log.info("  last acknowledgment within a cycle of another warp's: %d trials", self.neighbours)
+        log.info("  answer of another warp between the acknowledgment and the fence's answer: %d trials",
+                 self.contended)
         log.info("  release fences without older stores, acceptance to answer: cycles %s",
                  ", ".join(f"{delay}: {count}" for delay, count in sorted(self.rivals.items())))
         log.info("  not counted: %d with every store acknowledged before the fence was accepted", self.idle)
@@ -1806,8 +1810,11 @@ async def test_target_fence_latency_warps(dut):
         record_figure("Release fence latency, several warps of one CU (worst)", worst, FENCE_LATENCY_LIMIT,
                       "cycles", bound="at most")
     assert figure.counted() >= MIN_COUNTED, f"{name}: only {figure.counted()} trials could be counted"
-    behind = figure.counted(wait="pick behind another warp's")
-    assert behind >= MIN_BEHIND, f"{name}: only {behind} fences were picked behind another warp's answer"
+    # Other warps' answers on the port while a fence waits show that the bursts contend for the slot,
+    # whether the fence's pick came behind them or went ahead of fences still waiting
+    assert figure.contended >= MIN_CONTENDED, (
+        f"{name}: only {figure.contended} fences saw an answer of another warp between their last older "
+        f"acknowledgment and their own answer")
     wait, (delay, cu, warp, accepted, acked, done, traffic, _) = max(figure.worst.items(), key=lambda item: item[1][0])
     assert delay <= FENCE_LATENCY_LIMIT, (
         f"{name}: cu {cu} warp {warp} release fence accepted at cycle {accepted} answered at cycle {done}, "
