@@ -343,11 +343,13 @@ Where requests meet
      - Serialized, one chain of old values
    * - Release fences of several warps of one CU whose conditions hold in the
        same cycle
-     - Answered one per cycle on the CU port, the warps taken round robin. An
-       answer that waits behind answers of other warps takes one cycle more
-       for each, so the four-cycle fence latency holds only for a fence that
-       has the pick to itself (see the verification note, fence latency of
-       several warps)
+     - Answered one per cycle on the CU port. A fence whose last older
+       acknowledgment has just left is answered first, the others round
+       robin, and no ready fence waits for more answers than its CU has
+       other warps. A fence that reaches the tile in the cycle of its last
+       acknowledgment can take five cycles, and rarely a fence still waits
+       behind other warps' answers (see the verification note, fence latency
+       of several warps)
    * - Requests meeting in a full queue
      - Wait; responses always drain, so nothing deadlocks
 

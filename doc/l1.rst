@@ -88,6 +88,60 @@ stays low in reset and until ``i_init_done`` has been seen. Checked requests
 then pass the scope engine, which forwards relaxed accesses in the same cycle
 with their warp's epoch.
 
+A well-formed fence goes into a one-entry fence register instead of the
+queue when the register is free, or is being taken by the scope engine in
+the same cycle. The register marks the queue entries of the fence's own warp
+(``own_r``) as it is written. Once those have left, it is offered to the
+scope engine ahead of the queue head, though never between the two beats of
+a store, and the engine takes a fence whether or not the pipeline is ready.
+A fence therefore passes queued requests of other warps, which the CU
+contract allows, and never a request of its own warp. Without the register a
+fence could wait in the queue behind loads of other warps that were held back
+for room in the line buffer while load data filled the CU port, 13 cycles in
+one run of ``test_target_fence_latency_warps``. A fence that finds the
+register busy takes the queue.
+
+Fences arriving back to back could keep the queue head waiting, so
+``pass_r`` counts the fences taken while the head waits, and after
+``N_WARP`` of them the register is not refilled until the head has left.
+Because a fence that is not written into the register can always go into the
+queue, ``o_cu_req_ready`` still depends on the queue alone. Every accepted
+beat is written into the free entry at the queue tail, and only a push keeps
+it, so the choice between the register and the queue, which depends on the
+engine's ready, does not reach the queue's write enable. The multiplexer in
+front of the request output has a registered select (``fence_out_r``) and
+covers only the fields a fence uses: warp, tag, opcode, scope, semantic, half
+and last.
+
+.. list-table:: Fence register of ``rl_l1_check``
+   :header-rows: 1
+
+   * - Register
+     - Meaning
+   * - ``fence_valid_r``
+     - A fence waits in the register
+   * - ``fence_out_r``
+     - The register is offered this cycle: a fence waits, no entry of its
+       warp is queued, and no store is between its beats
+   * - ``fence_warp_r``, ``fence_tag_r``, ``fence_scope_r``, ``fence_sem_r``
+     - The fence
+   * - ``own_r``
+     - Queue entries of the fence's warp, one bit per entry
+   * - ``pass_r``
+     - Fences taken while the queue head waited
+   * - ``mid_store_r``
+     - The first beat of a two-beat store has left the queue and its second
+       beat has not
+
+The checker asserts that the marks match the queued requests of the fence's
+warp, that the register is offered only when none is queued and outside a
+store, that it is written only when free, that an offered fence and the queue
+head stay in place until taken, and that ``pass_r`` stays within its limit.
+The fence register can put a waiting queue head aside for a cycle, so the
+pipeline may see a request that was not taken disappear for a cycle. This is
+harmless, because P0 reads the tags again in every cycle a request is offered
+and keeps nothing of a request it has not taken.
+
 The pipeline has three stages, all in ``rl_l1_lookup``.
 
 .. list-table::
@@ -208,11 +262,12 @@ cycles after it was first offered (``test_response_fairness``, ``make
 unit-l1``). A line buffer head that also competes with crossbar beats waits
 in addition for its age limit. We let the slot win twice rather than once
 because a store acknowledgment is itself a crossbar beat, so the slot cannot be
-refused in the two cycles after it. A fence that has the pick to itself then
+refused in the two cycles after it. The scope engine picks the fence whose
+last older acknowledgment has just left ahead of other warps' fences, so it
 answers within the four-cycle target (Scope engine note, Fences). A fence
-whose answer waits behind other warps' answers takes a cycle more for each,
-and a refusal of the slot can add one more. With no other traffic the worst
-measured was 6 cycles (``test_target_fence_latency_warps``).
+that reaches the tile in the cycle of its acknowledgment is picked a cycle
+later, and a refusal of the slot then makes it five cycles. With no other
+traffic the worst measured was 5 cycles (``test_target_fence_latency_warps``).
 
 Requests that meet on one line
 ------------------------------

@@ -65,6 +65,10 @@ Per-warp state
    * - ``stamp_r``
      - 17
      - Cycle in which the warp's release arrived
+   * - ``reach_r``
+     - 7
+     - Warp number plus one plus the answers picked since the warp's fence
+       became ready, for the budget of the express pick
 
 Store acknowledgments and epochs
 --------------------------------
@@ -217,13 +221,56 @@ pipeline, so that its last loads are recorded. All of them stay true once
 they hold, because the warp issues nothing while its fence waits. At most one
 fence is picked a cycle, into the answer register that feeds the slot. The
 table picks round robin: it answers the first ready warp above the warp it
-answered last, and wraps to the first ready warp when there is none. A ready
-fence therefore waits for at most one answer of every other warp, however
-often the other warps release. For example, with fences of warps 0, 1 and 7
-ready and warp 1 answered last, warp 7 answers next, then warp 0, then warp 1.
-Both halves of the pick are priority encoders that work side by side, so the
-pick adds a masking gate and a multiplexer to the fixed-priority encoder it
-replaced, and no cycle.
+answered last, and wraps to the first ready warp when there is none. For
+example, with fences of warps 0, 1 and 7 ready and warp 1 answered last, warp
+7 answers next, then warp 0, then warp 1. Both halves of the pick are priority
+encoders that work side by side, so the pick adds a masking gate and a
+multiplexer to the fixed-priority encoder it replaced, and no cycle.
+
+A fence whose last older acknowledgment has just left would often find other
+fences ready ahead of it in round-robin order, for example release fences of
+other warps that had nothing to wait for. The table therefore has an express
+pick. When an acknowledgment takes the old-epoch counter of a waiting release
+fence from one to zero, that warp is registered as the express warp
+(``express_r``, ``express_warp_r``), and in the next cycle the table picks it
+instead of the round-robin result, provided its fence is ready then. A system
+acq_rel fence still needs the generation advance and does not take the
+express pick. A fence that reaches the engine in the cycle of its last older
+acknowledgment, or in the cycle after it, is not in the table when the
+counter drops to zero. The engine therefore keeps the zeroing acknowledgment
+for one cycle (``zero_r``) and registers a release fence taken in either
+cycle as the express warp too. The express warp stays registered until its
+fence is picked, unless a later acknowledgment registers another warp.
+
+The express pick moves the round-robin pointer to the express warp, as every
+pick does, so it jumps over the ready fences that lie between the old pointer
+and the express warp. A fence that is jumped over waits up to a full round
+more, so a jump is allowed only within a budget. The round robin alone keeps
+the invariant that the answers of other warps picked since a fence became
+ready, plus the warps strictly between the pointer and that fence, are at
+most ``N_WARP - 1``, because every pick moves the pointer past at least one
+warp towards it. Jumping over a fence keeps the invariant if its count of
+answers so far is no more than the number of warps strictly between it and
+the express warp in round-robin order. A fence that the pick does not jump
+over keeps it in any case. The table checks this for every ready fence that
+would be jumped over, and falls back to the round-robin result if any fails.
+A ready fence therefore waits for at most ``N_WARP - 1`` answers of other
+warps, however often they release, although one warp may now be among them
+twice. For example, with 48 warps, rival fences of warps 24 to 31 ready and
+warp 27 answered last, an express pick of warp 5 jumps over warps 28 to 31.
+If warp 30 has seen three answers since it became ready, the jump is allowed,
+because 22 warps (31, 32 to 47 and 0 to 4) lie between warp 30 and warp 5.
+
+Each warp keeps ``reach_r``, its own number plus one plus the answers picked
+since its fence became ready, so the check is one compare per warp against
+the express warp, or against the express warp plus ``N_WARP`` for a warp
+above it. The express warp, the pointer and ``reach_r`` are registers, so the
+jump check is ready before the round-robin encoders have finished, and the
+pick gains one multiplexer after them. The express warp itself is set from
+the acknowledgment on the CU port by a zero test of the decremented count,
+which the counter update already computes, and for a fence arriving with its
+acknowledgment from the fence taken at the port, which adds a warp compare
+beside the epoch flip.
 
 The CU port can refuse the slot (``i_slot_ready`` low) for one cycle after
 the slot won twice in a row against a waiting response beat, so that fence
@@ -239,18 +286,21 @@ and no cycle.
 
 The fence latency target counts from the cycle the last older acknowledgment
 is on the CU port. The counter is zero one cycle later, the fence is picked
-in that cycle and registered, it takes the port in the next cycle, and the CU
-sees the answer in the cycle after that, three cycles after the
-acknowledgment. The acknowledgment took the port itself, so the slot cannot
-be refused in the cycle of the pick, and an answer held in the register then
-leaves and makes room. The fence's own answer is refused only when the slot
-sent answers in both cycles before it while a beat waited, and then the CU
-sees it four cycles after the acknowledgment. Each answer of another warp
-picked ahead of it adds a cycle as before, and a refusal can add one more.
-With the slot refused after a single win, a fence behind two answers took
-five cycles in ``test_target_fence_latency``, which is why the port waits
-for two. A fence whose older load is still queued in front of a busy bank
-waits for that load's grant, as the load-buffering rule requires.
+in that cycle by the express pick and registered, it takes the port in the
+next cycle, and the CU sees the answer in the cycle after that, three cycles
+after the acknowledgment. The acknowledgment took the port itself, so the
+slot cannot be refused in the cycle of the pick, and an answer held in the
+register then leaves and makes room. The fence's own answer is refused only
+when the slot sent answers in both cycles before it while a beat waited, and
+then the CU sees it four cycles after the acknowledgment. With the slot
+refused after a single win, a fence behind two answers took five cycles in
+``test_target_fence_latency``, which is why the port waits for two. A fence
+that reaches the engine one cycle after its acknowledgment is picked a cycle
+later and answers in four cycles, or five after a refusal. A fence waits for
+answers of other warps only when another express pick takes its cycle or
+when the budget above refuses its jump, and then each answer ahead adds a
+cycle. A fence whose older load is still queued in front of a busy bank waits
+for that load's grant, as the load-buffering rule requires.
 
 Parked releases
 ---------------
@@ -391,7 +441,8 @@ cycle. The parking register file is 128 rows of 602 bits behind
 ``rl_ram_1r1w``, which becomes 20 fakeregfile_64x64 macros in synthesis. The
 rest is in flops: about 1,350 for the load records, as many for the
 snapshots, 1,600 for the parked line addresses, 800 for the counters, 38
-for the clear pass and 144 for the warp masks of the three round-robin picks.
+for the clear pass, 144 for the warp masks of the three round-robin picks
+and about 350 for the express pick (``reach_r`` and the express warp).
 
 Verification
 ------------

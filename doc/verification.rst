@@ -509,13 +509,19 @@ three-beat request queue, and so may one that had a request waiting for ready
 behind it and fewer than three later requests of its CU accepted by then.
 These are counted as still on their way. The test fails when any trial takes
 more than four cycles, when fewer than 500 trials are counted or when fewer
-than 100 fences were picked behind another warp's answer. It records its worst
-delay under a figure of its own, which the run summary prints after the four
-targets.
+than 100 fences saw an answer of another warp on the port between their
+acknowledgment and their own answer, which shows that the bursts contend for
+the slot. That last count used to be the fences picked behind another warp's
+answer, but with the express pick of the scope engine almost none are. The
+test records its worst delay under a figure of its own, which the run summary
+prints after the four targets.
 
-On seed 604 it counted 2,790 trials, and the worst took 17 cycles, so the test
-is listed as a known failure. The table gives how often each delay occurred,
-in cycles, with the share of cycles in which the CU response port was busy
+With the fence register of the request checker and the express pick of the
+scope engine, seed 604 counted 2,802 trials and the worst took 12 cycles, so
+the test is still listed as a known failure. Before them the worst of 2,790
+trials was 17 cycles, with 453 fences picked behind another warp's answer and
+up to 14 cycles for those. The table gives how often each delay occurred, in
+cycles, with the share of cycles in which the CU response port was busy
 during the bursts.
 
 .. list-table::
@@ -525,40 +531,46 @@ during the bursts.
      - Own pick
      - Pick behind another warp's
      - Still on its way
-   * - None (32% busy)
-     - 3: 647, 4: 9
-     - 4: 3, 5: 1, 6: 3
-     - 3: 39, 4: 3
-   * - Loads (84% busy)
-     - 3: 725, 4: 17
-     - 4: 3, 5: 2
-     - 3: 16, 4: 6, 5: 11, 6: 5, 8: 3, 9: 1, 10: 2, 12: 3, 13 to 17: 1 each
-   * - Rival fences (74% busy)
-     - 3: 130, 4: 94
-     - 4: 55, 5: 83, 6: 27, 7: 57, 8: 52, 9: 15, 10: 26, 11: 15, 12: 4,
-       13: 4, 14: 2
-     - 3: 10, 4: 4, 5: 4, 6: 2, 7: 2, 10: 2, 11: 1
+   * - None (33% busy)
+     - 3: 609, 4: 7
+     - none
+     - 3: 25, 4: 7, 5: 2
+   * - Loads (85% busy)
+     - 3: 722, 4: 10, 6: 1
+     - none
+     - 3: 32, 4: 8
+   * - Rival fences (72% busy)
+     - 3: 391, 4: 299
+     - 6: 1, 12: 1
+     - 3: 18, 4: 10, 5: 4
    * - Loads and rival fences (89% busy)
-     - 3: 459, 4: 91
-     - 4: 52, 5: 36, 6: 8, 7: 4, 8: 1
-     - 3: 19, 4: 11, 5: 9, 6: 3, 8: 2, 9: 1, 13: 1
+     - 3: 496, 4: 138
+     - none
+     - 3: 12, 4: 7, 5: 2
 
-Every fence that had the pick to itself answered within four cycles. Of the
-453 fences picked behind another warp's answer, 340 took longer, up to 14
-cycles with eight answers of other warps ahead of it. That matches the scope
-engine note, where each answer picked ahead adds a cycle and a refusal of the
-slot can add one more. Without rival fences the worst of this group was 6
-cycles. For example, with no other traffic on CU 0, the last acknowledgments
-of warps 23, 20, 18 and 3 left the port in cycles 6457 to 6460. The answers of
-warps 20 and 23 followed in cycles 6461 and 6462, a store acknowledgment of
-warp 16 took cycle 6463, and warp 3 answered in cycle 6464, ahead of warp 18.
-Warp 18's fence answered in cycle 6465, six cycles after its acknowledgment.
+Of 2,802 trials, 11 took more than four cycles. In 1,418 trials an answer of
+another warp reached the CU between the fence's acknowledgment and its own
+answer, and in 443 the last acknowledgments of two warps left the port within
+a cycle of each other. Eight of the late trials took five cycles, and in each
+the fence was accepted in the cycle of its own acknowledgment. It reaches the
+engine one cycle later, is picked one cycle after that and answers in four
+cycles, or five when the slot had sent answers in the two cycles before and
+refuses it once. For example, warp 4 of CU 3 was accepted and acknowledged
+in cycle 2171 while rival fences answered in cycles 2169 to 2173, and it
+answered in cycle 2176.
 
-The longest waits of all came from fences still on their way while loads
-streamed. A fence accepted in cycle 15887 on CU 3, one cycle before its
-acknowledgment, answered in cycle 15905. A request beat of that CU waited for
-ready in 13 of the 17 cycles from the acknowledgment to the answer, while load
-data filled the response port.
+The trial at 12 cycles (CU 2, warp 12, rival fences only) was acknowledged in
+cycle 18667, and eight answers of other warps reached the CU in cycles 18671
+to 18678 before its own in cycle 18679. A rival fence without older stores
+waited up to 30 cycles in the same run, because each express pick that jumps
+over the rival fences above the pointer sends the round robin back to the
+lower warps. The budget of the express pick then refuses further jumps over
+such a rival, and the fence falls back to the round robin, behind every ready
+rival. We did not trace this trial inside the engine, so this explanation is
+inferred from the port and not confirmed. The trial at 6 cycles behind other
+answers is of the same kind. The one at 6 cycles with its own pick (CU 2,
+warp 0, with loads, accepted in cycle 8217 and acknowledged in cycle 8221) had
+no other answer around it, and its cause was not found.
 
 L1 hits across releases
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1470,7 +1482,9 @@ then complete too early. The proved properties are:
 
 The environment gives requests as the checker does (known opcodes, scopes and
 semantics, atomics in one sector, a two-half store's second beat in the cycle
-after its first, every beat held until taken). A warp stays silent while its
+after its first, every beat held until taken, except that a fence may be
+offered in front of a waiting beat that is not the second beat of a store,
+as the checker's fence register does). A warp stays silent while its
 fence or acquire is outstanding (also while its answer waits in the slot),
 acknowledgments come only for stores in flight, the generation advance is
 done only while requested, and a held response beat is not taken. The CU
@@ -1493,7 +1507,8 @@ before the round-robin picks and the slot that can refuse a fence answer,
 and was not repeated since; the proof at 11 passes with both. PDR did not finish the
 bound within 15 minutes. The cover task reaches a release fence and a parked
 release that each waited for an older acknowledgment, the parked one with
-younger stores of its warp in flight. A fence that waits on the counter of
+younger stores of its warp in flight, and an express pick of a fence other
+than the one the round robin would have answered (step 4). A fence that waits on the counter of
 its new epoch instead of its old one, planted in a copy, fails the first
 property after eight cycles.
 
@@ -1503,8 +1518,13 @@ warp always gets its turn. The fairness task therefore builds the engine with
 three warps (``RL_FORMAL_FAIR``) under the same environment and counts, for
 every warp, how often another warp is served while it waits: while its fence
 is ready, while its parked access is ready, and while its fence waits for the
-generation advance. PDR proves that none of these counts reaches three, so
-every other warp is served at most once ahead of a waiting warp. It also
+generation advance. PDR proves that none of these counts reaches three. For
+parked accesses and advances every other warp is therefore served at most
+once ahead of a waiting warp. For fences the express pick can put one warp
+ahead twice, but no more than two answers in all, which is the bound the
+engine keeps for ``N_WARP`` warps (scope engine note, Fences). With the
+budget check of the express pick removed in a copy, PDR finds the fence
+count reaching three at step 35. It also
 counts the advances for held response beats that start while a fence waits
 for the advance, and proves that there are at most three, one ahead of each
 fence advance including the fence's own. At three
