@@ -167,6 +167,9 @@ module rl_scope
   logic    [        WARP_W-1:0]              fence_pick;
   logic    [        N_WARP-1:0]              fence_after_r;
   logic    [        WARP_W-1:0]              rr_pick;
+  logic                                      fence_rsp_valid_r;
+  cu_rsp_t                                   fence_rsp_r;
+  logic                                      fence_flash_r;
 
   // Express pick of a fence whose last older acknowledgment just left
   logic    [    WARP_IDX_W-1:0]              ack_row;
@@ -183,9 +186,6 @@ module rl_scope
   logic    [        N_WARP-1:0]              express_unsafe;
   logic                                      express_hit;
   logic    [        N_WARP-1:0][REACH_W-1:0] reach_r;
-  logic                                      fence_rsp_valid_r;
-  cu_rsp_t                                   fence_rsp_r;
-  logic                                      fence_flash_r;
 
   // Clear pass of the last parked release
   logic                                      clear_valid_r;
