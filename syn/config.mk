@@ -56,6 +56,13 @@ else ifeq ($(DESIGN_NAME),rl_scope)
   export DIE_AREA  = 0 0 110 110
   export CORE_AREA = 1 1 109 109
   export MACRO_PLACEMENT_TCL = $(RL_ROOT)/syn/rl_scope_macros.tcl
+# rl_l1_data failed global routing at 40 % with its four data macros placed
+# automatically, each with about 800 pins on one 84 um edge. Its macros are
+# placed by hand in a die with a channel in front of every pin edge.
+else ifeq ($(DESIGN_NAME),rl_l1_data)
+  export DIE_AREA  = 0 0 130 210
+  export CORE_AREA = 1 1 129 209
+  export MACRO_PLACEMENT_TCL = $(RL_ROOT)/syn/rl_l1_data_macros.tcl
 else
   export CORE_UTILIZATION ?= 40
 endif
