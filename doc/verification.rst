@@ -2199,14 +2199,14 @@ Measured times
 The table gives three runs of ``bash .ci/run`` on a clean clone, in seconds.
 The first is the earlier run on a machine of eight cores and 24 GiB with no
 other load, before the compiler cache (22 min 30 s in all, with the Python
-packages, and 124 min of CPU time). The other two ran on two cores of the
-same kind of machine (``taskset -c 0,1`` with ``JOBS=2``, an empty ``HOME``)
-while other jobs ran on its other six cores. The second was made on the
-sources just before the compiler cache, and the third on the sources with
-the cache, after the L1 and L2 restructuring added three modules and the
-fence latency test of several warps was added to the top-level suite. The
-two-core CPU time is user and system time, which the eight-core run did not
-record per step. A later eight-core run, also before the cache, took
+packages, and 124 min of CPU time). The other two ran on two cores of the same
+kind of machine (``taskset -c 0,1`` with ``JOBS=2``, an empty ``HOME``) while
+other jobs ran on its other six cores. The second was made on the sources just
+before the compiler cache, and the third on the sources with the cache, after
+the L1 and L2 restructuring (three new modules), the fence changes of the
+scope engine and the request checker, and the fence latency test of several
+warps. The two-core CPU time is user and system time, which the eight-core run
+did not record per step. A later eight-core run, also before the cache, took
 20.6 min (formal 154 s, planted faults 343 s, coverage 737 s).
 
 .. list-table::
@@ -2219,50 +2219,51 @@ record per step. A later eight-core run, also before the cache, took
    * - Lint
      - 67
      - 147, 96
-     - 116, 84
+     - 109, 92
    * - Elab
      - 62
      - 133, 48
-     - 111, 39
+     - 119, 45
    * - Model self-tests
      - 11
      - 26, 9
-     - 19, 7
+     - 20, 8
    * - Formal
      - 143
      - 559, 847
-     - 406, 675
+     - 405, 655
    * - Planted faults
      - 379
      - 1,256, 1,971
-     - 319, 610
+     - 442, 816
    * - Coverage
      - 817
      - 1,598, 3,027
-     - 1,126, 2,191
+     - 1,305, 2,230
    * - Total of ``make ci``
      - 1,339
      - 3,413 (56.9 min), 5,998
-     - 1,851 (30.9 min), 3,606
+     - 2,152 (35.9 min), 3,846
 
-With the cache, the whole of ``bash .ci/run`` took 1,869 s (31.2 min),
-including ``apt-get`` and the Python packages, and 516 of the run's 1,032
-compiles came from the cache. A run with the cache on the sources a few
-commits earlier took 1,836 s. The first four steps run side by side, so each
-of their wall-clock times is that of a step sharing the machine.
+With the cache, the whole of ``bash .ci/run`` took 2,169 s (36.2 min),
+including ``apt-get`` and the Python packages, and 517 of the run's 1,037
+compiles came from the cache. Two runs with the cache on the sources before
+the fence changes took 1,836 s and 1,869 s (``make ci`` 1,822 s and 1,851 s,
+planted faults 322 s and 319 s, coverage 1,170 s and 1,126 s). The first
+four steps run side by side, so each of their wall-clock times is that of a
+step sharing the machine.
 
-CPU times change with the load of the other cores by as much as a third. The
-formal step, whose proofs are the same in all these runs, took 847 CPU
-seconds in the second run, 675 in the third and 542 in the one a few commits
-earlier, and the top-level tests of the coverage step took 1,993 s and
-1,528 s added up in the second and third. On two cores the formal step sets
-the length of the first group, and its time is almost all in the solvers
-(``scope_bound``, ``xbar_rsp_port_small`` and ``scope_fair`` took 540 of the
-1,110 s of proofs in the second run). In an earlier run of ``make ci JOBS=2``
-on a machine whose load average was between 9 and 23,
-``sys_gen_cover_small`` took 479 s and ``sys_gen_progress_small`` 441 s, so
-the 600 s limit of a proof may need to grow with the load of the machine or
-with more proofs.
+CPU times change with the load of the other cores by as much as a third. In
+those two runs the formal step, whose proofs were the same as in the second
+run of the table, took 542 and 675 CPU seconds against 847, and the top-level
+tests of the coverage step took 1,532 s and 1,528 s added up against 1,993 s.
+On two cores the formal step sets the length of the first group, and its time
+is almost all in the solvers (``scope_bound``, ``xbar_rsp_port_small`` and
+``scope_fair`` took 540 of the 1,110 s of proofs in the second run). In an
+earlier run of ``make ci JOBS=2`` on a machine whose load average was between
+9 and 23, ``sys_gen_cover_small`` took 479 s and ``sys_gen_progress_small``
+441 s, so the 600 s limit of a proof may need to grow with the load of the
+machine or with more proofs.
 
 Before the cache, 1,800 of the 1,971 CPU seconds of the planted faults were
 C++ compiles, because each row built its testbench from nothing in a copy of
@@ -2270,7 +2271,9 @@ the repository, and about 30 s of every build were the Verilator runtime
 library and the precompiled headers. The copy gave every generated file
 different source paths (they are in the assertion messages), so no two rows
 could share an object file, which is why the rows now build from the
-repository's own files.
+repository's own files. With the cache, ``make mutants`` alone on two cores,
+on the sources before the fence changes, spent 388 CPU seconds in compiles
+and 568 in all.
 
 Coverage is the only step that builds the unit testbenches and the
 top-level testbench without a fault, and it is the test step as well, so no

@@ -97,7 +97,7 @@ result of each step. Verilator 5.052,
 slang, Yosys with `read_slang`, SymbiYosys with Yices and ABC, `verilator_coverage` and Python 3.11
 are expected on the machine, and the Verilator builds go through ccache when it
 is installed (`.ci/run` installs it with `apt-get`). On two cores, with other
-jobs on the machine's other cores, `bash .ci/run` took 31.2 minutes on a clean
+jobs on the machine's other cores, `bash .ci/run` took 36.2 minutes on a clean
 clone, against 120 minutes allowed in CI (see Verification, CI time). `make model` runs the Rumur models (Debian package `rumur`),
 `make synth` the OpenROAD flow (`FLOW_HOME`) up to synthesis, and `make pnr` the
 same flow through routing for one L2 bank and one L1 tile, all three outside CI.
