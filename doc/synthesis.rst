@@ -253,6 +253,21 @@ Some blocks need a floorplan of their own, which ``syn/config.mk`` sets by
        instead of ``CORE_UTILIZATION``
      - 3,865 ports for 278 µm² of cells. At 40 % the die has a perimeter of
        113 µm, and the pin placer needs 371 µm at its spacing of two tracks.
+   * - ``rl_l2_pipe_stage``
+     - Die 110 x 110 µm, core 1 µm inside it, and the eleven tag array macros
+       placed by ``syn/rl_l2_pipe_stage_macros.tcl`` (``MACRO_PLACEMENT_TCL``)
+     - 3,735 ports for 1,110 µm² of cells and 2,575 µm² of macros. At 40 %
+       the automatic macro placement put the macros in two rows 3 µm from the
+       top and bottom edges, and global routing did not clear its overflow.
+
+The script for ``rl_l2_pipe_stage`` finds the macros by their instance names
+(``u_tags/g_macro.g_row[0].g_col[N].u_macro``) and places them in column
+order. A fakeregfile_64x64 is 8.36 x 28 µm with every pin on its left edge, so
+the columns go in back-to-back pairs, one as placed (R0) and one mirrored
+(MY), with their pins facing outward. Three pairs sit in a row from 14 µm up,
+and two pairs and the last column in a row from 68 µm up. In both rows the
+slots start at 14, 47 and 80 µm. No macro comes within 13 µm of a die edge, and
+every pin edge faces at least 12 µm of standard cells.
 
 Layout sizes
 ~~~~~~~~~~~~
@@ -661,7 +676,20 @@ and ``rl_l1_check`` 91 for 163 in the same step. The run times are sums of the
 flow's steps on a machine shared with other builds, and ``rl_l2_mshr`` spent
 85 minutes and 14.5 GiB in detailed routing.
 
-Of the other twelve blocks only ``rl_scope`` has been run, and eleven have not
+The first run of ``rl_l2_pipe_stage`` had the default floorplan, a core of
+9,192 µm² at 40 %, in which the automatic macro placement put the eleven tag
+array macros in two rows 3 µm from the top and bottom edges. Global routing
+ran all 30 extra iterations and still had an overflow of 30 in 26 cells of its
+grid, every one vertical. The flow's congestion report (``congestion-30.rpt``)
+put 23 of the cells, with 27 of the overflow, at the left edge within 8 µm of
+it and between 66.7 and 70.1 µm up, just below the top left macro, and the
+other 3 beside the top of the bottom left macro. The nets there are port bits
+(``i_p1_ways``, ``o_p2_ways``, ``o_p3`` to ``o_p5``) whose pins sit on the
+left edge beside those macros, 3 µm from them. With the floorplan of Layout,
+global routing had no overflow after 3 extra iterations, in 3 min 43 s and
+0.7 GiB at its peak, with 12,743 nets and 145,735 µm of wire.
+
+Of the other eleven blocks only ``rl_scope`` has been run, and ten have not
 been laid out. The first run of ``rl_scope``
 stopped in the hold repair after its clock tree, at the flow's buffer limit,
 with 843 endpoints of up to -61 ps left, and the first run of ``rl_l2_mshr``

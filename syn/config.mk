@@ -49,6 +49,14 @@ export PLACE_DENSITY    ?= 0.60
 ifeq ($(DESIGN_NAME),rl_l2_pipe_front)
   export DIE_AREA  = 0 0 100 100
   export CORE_AREA = 1 1 99 99
+# rl_l2_pipe_stage failed global routing at 40 %, where its eleven tag array
+# macros sat in two rows 3 um from the top and bottom edges and the 3,735
+# ports could not get past the top left macro. Its macros are placed by hand
+# in a larger die, away from the port edges.
+else ifeq ($(DESIGN_NAME),rl_l2_pipe_stage)
+  export DIE_AREA  = 0 0 110 110
+  export CORE_AREA = 1 1 109 109
+  export MACRO_PLACEMENT_TCL = $(RL_ROOT)/syn/rl_l2_pipe_stage_macros.tcl
 else
   export CORE_UTILIZATION ?= 40
 endif
