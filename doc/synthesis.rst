@@ -633,6 +633,16 @@ flow's steps, and the memory the peak of the largest step.
      - +327.0 / +837.4
      - +119.8 / +43.3
      - 28 min, 5.8
+   * - ``rl_l2_pipe_stage``
+     - 5,824
+     - 10,995
+     - 11
+     - 11,629 (35.7 %)
+     - 12,580 of 12,580
+     - 0
+     - +693.9 / +990.7
+     - +49.3 / +3.9
+     - 36 min, 6.2
    * - ``rl_l1_check``
      - 11,186
      - 11,881
@@ -686,8 +696,13 @@ it and between 66.7 and 70.1 µm up, just below the top left macro, and the
 other 3 beside the top of the bottom left macro. The nets there are port bits
 (``i_p1_ways``, ``o_p2_ways``, ``o_p3`` to ``o_p5``) whose pins sit on the
 left edge beside those macros, 3 µm from them. With the floorplan of Layout,
-global routing had no overflow after 3 extra iterations, in 3 min 43 s and
-0.7 GiB at its peak, with 12,743 nets and 145,735 µm of wire.
+global routing had no overflow after 3 extra iterations, and the block passes
+``make pnr``. Its inputs were given 122.0 ps after the clock tree (three
+quarters of 163.8 ps), and the routed tree has 127.1 ps at the least, so the
+re-timed hold is the flow's own, +49.3 ps at the slow corner and +3.9 ps at
+the fast one. The hold repair after its clock tree added 1,309 buffers for
+882 endpoints, which is most of the growth from synthesis to layout. Detailed
+routing took 27 of its 36 minutes and the peak memory of the run.
 
 Of the other eleven blocks only ``rl_scope`` has been run, and ten have not
 been laid out. The first run of ``rl_scope``
