@@ -259,6 +259,17 @@ Some blocks need a floorplan of their own, which ``syn/config.mk`` sets by
        (``MACRO_PLACEMENT_TCL``)
      - Global routing failed at 40 % with the macros of the automatic
        placement (see Layout runs)
+   * - ``rl_l2_pipe_stage``
+     - Die 110 x 110 µm, core 1 µm inside it, and the eleven tag array macros
+       placed by ``syn/rl_l2_pipe_stage_macros.tcl`` (``MACRO_PLACEMENT_TCL``)
+     - 3,735 ports for 1,110 µm² of cells and 2,575 µm² of macros. At 40 %
+       the automatic macro placement put the macros in two rows 3 µm from the
+       top and bottom edges, and global routing did not clear its overflow.
+   * - ``rl_l1_data``
+     - Die 130 x 210 µm, core 1 µm inside it, and the four data macros placed
+       by ``syn/rl_l1_data_macros.tcl`` (``MACRO_PLACEMENT_TCL``)
+     - Global routing failed at 40 % with the macros of the automatic
+       placement, with a total overflow of 7,415, most of it on M6
 
 The macros of ``rl_scope`` are fakeregfile_64x64, 8.36 µm wide and 28 µm
 tall, with all 210 pins on one long edge (left in R0, right in MY). The
@@ -269,6 +280,21 @@ at 66 µm (30 and 63 µm). Every pin edge then faces at least 12 µm of core,
 and every macro stands at least 12 µm inside the core's edge, so no port sits
 over a macro. Neighboring columns of the parking table go into one pair. The
 script fails if the block has other than ten macros.
+
+The script for ``rl_l2_pipe_stage`` finds the macros by their instance names
+(``u_tags/g_macro.g_row[0].g_col[N].u_macro``) and places them in column
+order. A fakeregfile_64x64 is 8.36 x 28 µm with every pin on its left edge, so
+the columns go in back-to-back pairs, one as placed (R0) and one mirrored
+(MY), with their pins facing outward. Three pairs sit in a row from 14 µm up,
+and two pairs and the last column in a row from 68 µm up. In both rows the
+slots start at 14, 47 and 80 µm. No macro comes within 13 µm of a die edge, and
+every pin edge faces at least 12 µm of standard cells.
+
+The data macros of ``rl_l1_data`` are fakeram7_256x256, 33.25 x 84 µm, with
+about 800 pins on their left edge. ``syn/rl_l1_data_macros.tcl`` places them
+as two back-to-back pairs stacked in one column, from 15 µm and 111 µm up,
+with the left edge of each pair at 31 µm, so that each pin edge faces a
+channel of about 30 µm of core and no macro sits under a port edge.
 
 Layout sizes
 ~~~~~~~~~~~~
@@ -644,6 +670,16 @@ flow's steps, and the memory the peak of the largest step.
      - +385.7 / +821.5
      - +48.2 / +19.7
      - 48 min, 5.8
+   * - ``rl_l2_pipe_stage``
+     - 5,824
+     - 10,995
+     - 11
+     - 11,629 (35.7 %)
+     - 12,580 of 12,580
+     - 0
+     - +693.9 / +990.7
+     - +49.3 / +3.9
+     - 36 min, 6.2
    * - ``rl_l1_check``
      - 11,186
      - 11,881
@@ -722,7 +758,23 @@ faced open core or the back of a neighbor, had no overflow. The floorplan of
 Layout, the first one tried, ended global routing with no overflow, with
 140,499 µm of wire against 228,717 µm before.
 
-The remaining eight blocks have no layout figures here.
+The first run of ``rl_l2_pipe_stage`` had the default floorplan, a core of
+9,192 µm² at 40 %, in which the automatic macro placement put the eleven tag
+array macros in two rows 3 µm from the top and bottom edges. Global routing
+ran all 30 extra iterations and still had an overflow of 30 in 26 cells of its
+grid, every one vertical. The flow's congestion report (``congestion-30.rpt``)
+put 23 of the cells, with 27 of the overflow, at the left edge within 8 µm of
+it and between 66.7 and 70.1 µm up, just below the top left macro, and the
+other 3 beside the top of the bottom left macro. The nets there are port bits
+(``i_p1_ways``, ``o_p2_ways``, ``o_p3`` to ``o_p5``) whose pins sit on the
+left edge beside those macros, 3 µm from them. With the floorplan of Layout,
+global routing had no overflow after 3 extra iterations, and the block passes
+``make pnr``. Its inputs were given 122.0 ps after the clock tree (three
+quarters of 163.8 ps), and the routed tree has 127.1 ps at the least, so the
+re-timed hold is the flow's own, +49.3 ps at the slow corner and +3.9 ps at
+the fast one. The hold repair after its clock tree added 1,309 buffers for
+882 endpoints, which is most of the growth from synthesis to layout. Detailed
+routing took 27 of its 36 minutes and the peak memory of the run.
 
 The first attempt at a layout took the whole bank at the layout sizes (``make
 pnr PNR_DESIGN=rl_l2_bank`` as the target was then). Its floorplan had a core
