@@ -1961,8 +1961,13 @@ instantiates the netlist where ``CU`` (``BANK``) is 0, the value the netlist
 was synthesized with, and the renamed RTL everywhere else. It stops the build
 if any other parameter differs from the value the netlist was built with. The
 macros get simulation models with the pins of their Liberty views
-(``dv/netlist/rl_macro_models.v``). Their read data are unknown in every cycle
-that follows no read, which is all the RAM wrappers promise.
+(``dv/netlist/rl_macro_models.v``). The three macros are thin wrappers around
+one model, ``rl_macro_model``, which has a read port and a write port with a
+per-bit mask, as the register file has. A fakeram maps its single port onto
+it: a cycle with ``ce_in`` and ``we_in`` writes the whole row, and one with
+``ce_in`` alone reads it. Read data are unknown in every cycle that follows
+no read, which is all the RAM wrappers promise, and a read of the row written
+in the same cycle returns the old row.
 
 Two checks follow.
 
