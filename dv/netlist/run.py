@@ -25,6 +25,11 @@ FLOP_MODELS = HERE / "rl_asap7_flops.v"
 LIBERTY_PATTERNS = ("asap7sc7p5t_AO_RVT_TT_*.lib*", "asap7sc7p5t_INVBUF_RVT_TT_*.lib*",
                     "asap7sc7p5t_OA_RVT_TT_*.lib*", "asap7sc7p5t_SIMPLE_RVT_TT_*.lib*")
 
+# Cover modules whose binds reach into rl_l1 by instance path are left out, because in this
+# build every tile is the pick module, which has none of those instances. They hold only cover
+# points, which make coverage counts, not checks.
+COVER_LEFT_OUT = ("dv/tb/rl_cover_tile.sv", "dv/tb/rl_cover_top.sv")
+
 # Each netlist replaces the instance whose index parameter is 0, the value it was synthesized with
 DESIGNS = {
     "rl_l1": {"source": "rtl/l1/rl_l1.sv", "index": "CU"},
@@ -297,6 +302,10 @@ def top_sources(folder, netlists):
     for design in DESIGNS:
         ours += [folder / f"{design}_rtl.sv", folder / f"{design}_pick.sv", netlists[design]]
     tb = run_tests.read_file_list(ROOT / "dv" / "rtl_tb.f")
+    missing = [name for name in COVER_LEFT_OUT if ROOT / name not in tb]
+    if missing:
+        fail(f"the testbench file list does not name {missing}")
+    tb = [path for path in tb if path not in {ROOT / name for name in COVER_LEFT_OUT}]
     return [MACRO_MODELS] + rtl + ours + [top] + tb
 
 
