@@ -610,6 +610,12 @@ when either is missing. The verification document describes the checks
 (Netlist checks). The target runs outside CI, and the netlists stay in the
 build folders.
 
+The latest run took the netlists of the ``rl_l1`` and ``rl_l2_bank`` rows of
+Units alone, on the same sources, with ``JOBS=2``, and all four checks
+passed. Both netlists came out of reset with every control output known, and
+``test_l1_hit_miss`` and ``test_random_seed1`` passed with both in place (see
+Verification, Netlist checks, for the figures of the run).
+
 Results
 -------
 
@@ -668,9 +674,10 @@ SYN_DESIGN=rl_l2_bank``). The tile was 144,612 cells with +644.0 ps after the
 clear pass of parked releases, 146,607 cells with +631.1 ps after the
 round-robin picks of the scope engine, and is 147,371 cells with +611.3 ps
 with the turns of fence answers and response beats at the CU port (``make
-synth SYN_DESIGN=rl_l1``). Its worst path still runs from the request checker
-into the scope engine's acknowledgment counters, and the engine with its
-order and parking tables is 60,042 cells.
+synth SYN_DESIGN=rl_l1``). On the sources of the Units alone rows it is
+147,492 cells with +654.0 ps. Its worst path still runs from the request
+checker into the scope engine's acknowledgment counters, and the engine with
+its order and parking tables is 60,163 cells.
 
 The run before it took the design without the system-scope unit. On a shared 8-core machine Yosys took
 1 h 14 min and at most 3.7 GB, and OpenSTA in ``syn/report.py`` took about
@@ -764,13 +771,17 @@ These figures are from ``make synth SYN_DESIGN=<unit>`` at the slow corner
 before placement. Every unit is synthesized alone, with its ports constrained
 as if they were the ports of the top. The ``rl_l1`` row is the tile after the
 changes below, and the ``rl_l2_bank`` row is the bank with the MSHR file
-described under L2 bank. The ``rl_xbar``, ``rl_mem_mux`` and ``rl_l2_atom``
-rows were measured on the current sources with ``make synth
-SYN_DESIGN=rl_xbar``, ``make synth SYN_DESIGN=rl_mem_mux`` and ``make synth
-SYN_DESIGN=rl_l2_atom``. Cells, macros and slack match the runs on earlier
+split as described under Where the bank's cells go. The ``rl_xbar``,
+``rl_mem_mux`` and ``rl_l2_atom`` rows were measured on the current sources
+with ``make synth SYN_DESIGN=rl_xbar``, ``make synth SYN_DESIGN=rl_mem_mux``
+and ``make synth SYN_DESIGN=rl_l2_atom``. Cells, macros and slack match the runs on earlier
 sources at the precision those were given, and none of the three has a
-failing endpoint. The ``rl_l1`` and ``rl_l2_bank`` rows were not repeated on
-the current sources.
+failing endpoint. The ``rl_l1`` and ``rl_l2_bank`` rows were measured on the
+sources whose last RTL change put ``span_of`` in ``rl_pkg``, one run after the
+other with ``SYN_CORES=2`` on a shared 8-core machine. The tile took 7 min 7 s
+and the bank 9 min 32 s. Their largest process, OpenROAD reading the netlist
+after Yosys, peaked at 0.64 GiB for the tile and 0.81 GiB for the bank, and
+Yosys itself at 0.35 and 0.56 GiB. Neither unit has a failing endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -780,17 +791,17 @@ the current sources.
      - Macros
      - Worst setup slack (ps)
    * - ``rl_l1``
-     - 145,560
+     - 147,492
      - 28
-     - 610.6
+     - 654.0
    * - ``rl_xbar``
      - 520,146
      - 0
      - 1506.9
    * - ``rl_l2_bank``
-     - 217,479
+     - 219,015
      - 39
-     - 550.7
+     - 609.3
    * - ``rl_mem_mux``
      - 3,260
      - 0
@@ -811,9 +822,11 @@ worst paths start at an input with the 30 % input delay.
 L2 bank
 ~~~~~~~
 
-The bank row comes from ``make synth SYN_DESIGN=rl_l2_bank``. Like every
-figure here it is taken before placement and covers setup checks at register
-and macro data pins and at the output ports. Hold was not checked. The report
+The split below is from an earlier run of ``make synth SYN_DESIGN=rl_l2_bank``,
+before the MSHR file was split into its entry table, read side and fill
+storage, which gave the bank 217,479 cells and +550.7 ps. Like every figure
+here it is taken before placement and covers setup checks at register and
+macro data pins and at the output ports. Hold was not checked. The report
 splits it by unit as follows.
 
 .. list-table::

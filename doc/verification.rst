@@ -2062,9 +2062,14 @@ Two checks follow.
   check failed, which we tried once.
 * Top-level tests. Verilator builds the top-level testbench with tile 0
   and bank 0 replaced by their netlists and the same options as ``make test``,
-  and runs the tests with the usual scoreboard and checks. Only the
-  testbench wrapper's signals are made public, because the runner's
-  ``--public-flat-rw`` would keep every net of the netlists. Verilator did
+  and runs the tests with the usual scoreboard and checks. The cover
+  modules of the tile and the top (``rl_cover_tile``, ``rl_cover_top``) are
+  left out of this build, because their binds reach into ``rl_l1`` by
+  instance path, and every tile is then the module that picks the netlist or
+  the renamed RTL, which has none of those instances. They hold cover points
+  only, which ``make netlist`` does not count. Only the testbench wrapper's
+  signals are made public, because the runner's ``--public-flat-rw`` would
+  keep every net of the netlists. Verilator did
   not finish elaborating the top with the 360,000 cell instances of the two
   netlists in 30 minutes, so Yosys first replaces every cell by its logic,
   taken from the function of the cell in the ASAP7 Liberty files (typical
@@ -2079,29 +2084,35 @@ Two checks follow.
 The target prints one line per check and a closing line ``N passed, N
 failed``.
 
-.. list-table:: Netlist checks of the current RTL
+.. list-table:: Netlist checks
    :header-rows: 1
 
    * - Check
      - Result
-   * - Reset from unknown state, ``rl_l1`` (145,080 cells, 28 macros)
+   * - Reset from unknown state, ``rl_l1`` (147,492 cells, 28 macros)
      - Pass. 5 of the 7 control outputs were unknown before the first edge,
        and none from the second edge in reset to 200 cycles after it
-   * - Reset from unknown state, ``rl_l2_bank`` (219,492 cells, 39 macros)
+   * - Reset from unknown state, ``rl_l2_bank`` (219,015 cells, 39 macros)
      - Pass. All 21 control outputs were unknown before the first edge, and
        none afterwards
    * - ``test_l1_hit_miss`` and ``test_random_seed1`` with both netlists
-     - Pass, 5 s and 120 s
+     - Pass, 6 s and 95 s
    * - ``test_bypass_loads``, ``test_scoped_requests``,
        ``test_atomic_operations``, ``test_partial_store_full_read``,
        ``test_first_cycle_after_reset``, ``test_reset_mshr_full`` and
        ``test_axi_read_error`` with both netlists
-     - Pass
+     - Pass, on earlier sources and netlists
 
-The first three rows are one run of ``make netlist`` with ``JOBS=2``, which
-took 26 minutes on a loaded machine, most of it in Verilator and the C++
-compile. The other tests ran by hand on an earlier build made by the same
-steps of ``dv/netlist/run.py``.
+The first three rows are one run of ``make netlist`` with ``JOBS=2`` on the
+sources whose last RTL change put ``span_of`` in ``rl_pkg``, with the
+netlists of ``make synth SYN_DESIGN=rl_l1`` and ``SYN_DESIGN=rl_l2_bank`` on
+the same sources (see Synthesis and timing, Units alone). It took 20 minutes
+on a loaded machine. Its largest process was Verilator, which took 7 min 21 s
+and at most 7.1 GiB before the C++ compile. The first run on these sources
+stopped in that step at the binds of the tile and top cover modules, which
+are now left out as described above. The other tests ran by hand on an
+earlier build made by the same steps of ``dv/netlist/run.py`` and were not
+repeated.
 
 CI time
 -------
