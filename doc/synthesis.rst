@@ -761,10 +761,10 @@ SYN_DESIGN=rl_l2_bank``). The tile was 144,612 cells with +644.0 ps after the
 clear pass of parked releases, 146,607 cells with +631.1 ps after the
 round-robin picks of the scope engine, and is 147,371 cells with +611.3 ps
 with the turns of fence answers and response beats at the CU port (``make
-synth SYN_DESIGN=rl_l1``). On the sources of the Units alone rows it is
-147,492 cells with +654.0 ps. Its worst path still runs from the request
+synth SYN_DESIGN=rl_l1``). On the release sources it is 147,932 cells with
++629.0 ps (see Units alone). Its worst path still runs from the request
 checker into the scope engine's acknowledgment counters, and the engine with
-its order and parking tables is 60,163 cells.
+its order and parking tables is 59,290 cells.
 
 The run before it took the design without the system-scope unit. On a shared 8-core machine Yosys took
 1 h 14 min and at most 3.7 GB, and OpenSTA in ``syn/report.py`` took about
@@ -861,14 +861,20 @@ changes below, and the ``rl_l2_bank`` row is the bank with the MSHR file
 split as described under Where the bank's cells go. The ``rl_xbar``,
 ``rl_mem_mux`` and ``rl_l2_atom`` rows were measured on the current sources
 with ``make synth SYN_DESIGN=rl_xbar``, ``make synth SYN_DESIGN=rl_mem_mux``
-and ``make synth SYN_DESIGN=rl_l2_atom``. Cells, macros and slack match the runs on earlier
-sources at the precision those were given, and none of the three has a
-failing endpoint. The ``rl_l1`` and ``rl_l2_bank`` rows were measured on the
-sources whose last RTL change put ``span_of`` in ``rl_pkg``, one run after the
-other with ``SYN_CORES=2`` on a shared 8-core machine. The tile took 7 min 7 s
-and the bank 9 min 32 s. Their largest process, OpenROAD reading the netlist
-after Yosys, peaked at 0.64 GiB for the tile and 0.81 GiB for the bank, and
-Yosys itself at 0.35 and 0.56 GiB. Neither unit has a failing endpoint.
+and ``make synth SYN_DESIGN=rl_l2_atom``. Cells, macros and slack match the
+runs on earlier sources at the precision those were given, and none of the
+three has a failing endpoint.
+
+The ``rl_l1`` and ``rl_l2_bank`` rows were measured on the release sources,
+one run after the other with ``SYN_CORES=2`` on a shared 8-core machine, and
+neither has a failing endpoint. The tile took 5 min 58 s and the bank 7 min
+9 s. The largest process of each run was OpenROAD reading the netlist after
+Yosys, at 0.64 GiB for the tile and 0.82 GiB for the bank (Yosys itself
+peaked at 0.35 and 0.56 GiB). Synthesis keeps neither ``rl_l1_data`` nor
+``rl_l1_xreq`` as a module of its own, only the latter's queue, and
+``rl_l2_pipe_stage`` is 11,901 cells with 11 macros. On the sources just
+before those three modules were split out, the same runs gave the tile
+147,492 cells with +654.0 ps and the bank 219,015 cells with +609.3 ps.
 
 .. list-table::
    :header-rows: 1
@@ -878,17 +884,17 @@ Yosys itself at 0.35 and 0.56 GiB. Neither unit has a failing endpoint.
      - Macros
      - Worst setup slack (ps)
    * - ``rl_l1``
-     - 147,492
+     - 147,932
      - 28
-     - 654.0
+     - 629.0
    * - ``rl_xbar``
      - 520,146
      - 0
      - 1506.9
    * - ``rl_l2_bank``
-     - 219,015
+     - 219,376
      - 39
-     - 609.3
+     - 531.1
    * - ``rl_mem_mux``
      - 3,260
      - 0
@@ -905,6 +911,11 @@ cells to ``o_aw_ready``. In the atomic ALU it runs from ``i_forward`` through
 the FP32 adder into the result register, with 35 cells, and the loop from
 that register back to itself has +1,453.5 ps (see *Atomic ALU*). All three
 worst paths start at an input with the 30 % input delay.
+
+In the tile the worst path runs from a register of the request checker
+through 40 cells into the scope engine's acknowledgment counters. In the bank
+it starts at ``i_gen`` and runs through the P2 decision into the state of an
+entry in the MSHR table, with 38 cells.
 
 L2 bank
 ~~~~~~~

@@ -2070,9 +2070,9 @@ Two checks follow.
   the renamed RTL, which has none of those instances. They hold cover points
   only, which ``make netlist`` does not count. Only the testbench wrapper's
   signals are made public, because the runner's ``--public-flat-rw`` would
-  keep every net of the netlists. Verilator did
-  not finish elaborating the top with the 360,000 cell instances of the two
-  netlists in 30 minutes, so Yosys first replaces every cell by its logic,
+  keep every net of the netlists. Verilator did not finish elaborating the
+  top with the 360,000 cell instances of the two netlists in 30 minutes, so
+  Yosys first replaces every cell by its logic,
   taken from the function of the cell in the ASAP7 Liberty files (typical
   corner), inside the netlist's own modules. The flip-flops come from
   ``dv/netlist/rl_asap7_flops.v``, because the library's Verilog flip-flops
@@ -2090,14 +2090,14 @@ failed``.
 
    * - Check
      - Result
-   * - Reset from unknown state, ``rl_l1`` (147,492 cells, 28 macros)
+   * - Reset from unknown state, ``rl_l1`` (147,932 cells, 28 macros)
      - Pass. 5 of the 7 control outputs were unknown before the first edge,
        and none from the second edge in reset to 200 cycles after it
-   * - Reset from unknown state, ``rl_l2_bank`` (219,015 cells, 39 macros)
+   * - Reset from unknown state, ``rl_l2_bank`` (219,376 cells, 39 macros)
      - Pass. All 21 control outputs were unknown before the first edge, and
        none afterwards
    * - ``test_l1_hit_miss`` and ``test_random_seed1`` with both netlists
-     - Pass, 6 s and 95 s
+     - Pass, 6 s and 91 s
    * - ``test_bypass_loads``, ``test_scoped_requests``,
        ``test_atomic_operations``, ``test_partial_store_full_read``,
        ``test_first_cycle_after_reset``, ``test_reset_mshr_full`` and
@@ -2105,15 +2105,16 @@ failed``.
      - Pass, on earlier sources and netlists
 
 The first three rows are one run of ``make netlist`` with ``JOBS=2`` on the
-sources whose last RTL change put ``span_of`` in ``rl_pkg``, with the
-netlists of ``make synth SYN_DESIGN=rl_l1`` and ``SYN_DESIGN=rl_l2_bank`` on
-the same sources (see Synthesis and timing, Units alone). It took 20 minutes
-on a loaded machine. Its largest process was Verilator, which took 7 min 21 s
-and at most 7.1 GiB before the C++ compile. The first run on these sources
-stopped in that step at the binds of the tile and top cover modules, which
-are now left out as described above. The other tests ran by hand on an
-earlier build made by the same steps of ``dv/netlist/run.py`` and were not
-repeated.
+release sources, with the netlists of ``make synth SYN_DESIGN=rl_l1`` and
+``SYN_DESIGN=rl_l2_bank`` on the same sources (see Synthesis and timing,
+Units alone). It took 18 minutes on a loaded machine. Its largest process was
+Verilator, which took 8 minutes and at most 7.6 GiB before the C++ compile.
+The same checks also passed on the sources just before the bank's pipeline
+stage and the tile's data array and crossbar request logic were split into
+modules of their own. The first run there stopped in the Verilator step at
+the binds of the tile and top cover modules, which are now left out as
+described above. The other tests ran by hand on an earlier build made by the
+same steps of ``dv/netlist/run.py`` and were not repeated.
 
 CI time
 -------
