@@ -2068,8 +2068,13 @@ instantiates the netlist where ``CU`` (``BANK``) is 0, the value the netlist
 was synthesized with, and the renamed RTL everywhere else. It stops the build
 if any other parameter differs from the value the netlist was built with. The
 macros get simulation models with the pins of their Liberty views
-(``dv/netlist/rl_macro_models.v``). Their read data are unknown in every cycle
-that follows no read, which is all the RAM wrappers promise.
+(``dv/netlist/rl_macro_models.v``). The three macros are thin wrappers around
+one model, ``rl_macro_model``, which has a read port and a write port with a
+per-bit mask, as the register file has. A fakeram maps its single port onto
+it: a cycle with ``ce_in`` and ``we_in`` writes the whole row, and one with
+``ce_in`` alone reads it. Read data are unknown in every cycle that follows
+no read, which is all the RAM wrappers promise, and a read of the row written
+in the same cycle returns the old row.
 
 Two checks follow.
 
@@ -2087,11 +2092,16 @@ Two checks follow.
   check failed, which we tried once.
 * Top-level tests. Verilator builds the top-level testbench with tile 0
   and bank 0 replaced by their netlists and the same options as ``make test``,
-  and runs the tests with the usual scoreboard and checks. Only the
-  testbench wrapper's signals are made public, because the runner's
-  ``--public-flat-rw`` would keep every net of the netlists. Verilator did
-  not finish elaborating the top with the 360,000 cell instances of the two
-  netlists in 30 minutes, so Yosys first replaces every cell by its logic,
+  and runs the tests with the usual scoreboard and checks. The cover
+  modules of the tile and the top (``rl_cover_tile``, ``rl_cover_top``) are
+  left out of this build, because their binds reach into ``rl_l1`` by
+  instance path, and every tile is then the module that picks the netlist or
+  the renamed RTL, which has none of those instances. They hold cover points
+  only, which ``make netlist`` does not count. Only the testbench wrapper's
+  signals are made public, because the runner's ``--public-flat-rw`` would
+  keep every net of the netlists. Verilator did not finish elaborating the
+  top with the 360,000 cell instances of the two netlists in 30 minutes, so
+  Yosys first replaces every cell by its logic,
   taken from the function of the cell in the ASAP7 Liberty files (typical
   corner), inside the netlist's own modules. The flip-flops come from
   ``dv/netlist/rl_asap7_flops.v``, because the library's Verilog flip-flops
@@ -2104,29 +2114,36 @@ Two checks follow.
 The target prints one line per check and a closing line ``N passed, N
 failed``.
 
-.. list-table:: Netlist checks of the current RTL
+.. list-table:: Netlist checks
    :header-rows: 1
 
    * - Check
      - Result
-   * - Reset from unknown state, ``rl_l1`` (145,080 cells, 28 macros)
+   * - Reset from unknown state, ``rl_l1`` (147,932 cells, 28 macros)
      - Pass. 5 of the 7 control outputs were unknown before the first edge,
        and none from the second edge in reset to 200 cycles after it
-   * - Reset from unknown state, ``rl_l2_bank`` (219,492 cells, 39 macros)
+   * - Reset from unknown state, ``rl_l2_bank`` (219,376 cells, 39 macros)
      - Pass. All 21 control outputs were unknown before the first edge, and
        none afterwards
    * - ``test_l1_hit_miss`` and ``test_random_seed1`` with both netlists
-     - Pass, 5 s and 120 s
+     - Pass, 6 s and 91 s
    * - ``test_bypass_loads``, ``test_scoped_requests``,
        ``test_atomic_operations``, ``test_partial_store_full_read``,
        ``test_first_cycle_after_reset``, ``test_reset_mshr_full`` and
        ``test_axi_read_error`` with both netlists
-     - Pass
+     - Pass, on earlier sources and netlists
 
-The first three rows are one run of ``make netlist`` with ``JOBS=2``, which
-took 26 minutes on a loaded machine, most of it in Verilator and the C++
-compile. The other tests ran by hand on an earlier build made by the same
-steps of ``dv/netlist/run.py``.
+The first three rows are one run of ``make netlist`` with ``JOBS=2`` on the
+release sources, with the netlists of ``make synth SYN_DESIGN=rl_l1`` and
+``SYN_DESIGN=rl_l2_bank`` on the same sources (see Synthesis and timing,
+Units alone). It took 18 minutes on a loaded machine. Its largest process was
+Verilator, which took 8 minutes and at most 7.6 GiB before the C++ compile.
+The same checks also passed on the sources just before the bank's pipeline
+stage and the tile's data array and crossbar request logic were split into
+modules of their own. The first run there stopped in the Verilator step at
+the binds of the tile and top cover modules, which are now left out as
+described above. The other tests ran by hand on an earlier build made by the
+same steps of ``dv/netlist/run.py`` and were not repeated.
 
 CI time
 -------
