@@ -862,8 +862,10 @@ SYN_DESIGN=rl_l2_bank``). The tile was 144,612 cells with +644.0 ps after the
 clear pass of parked releases, 146,607 cells with +631.1 ps after the
 round-robin picks of the scope engine, and is 147,371 cells with +611.3 ps
 with the turns of fence answers and response beats at the CU port (``make
-synth SYN_DESIGN=rl_l1``). On the release sources it is 147,932 cells with
-+629.0 ps (see Units alone). Its worst path still runs from the request
+synth SYN_DESIGN=rl_l1``). With the pipeline seams it was 147,932 cells with
++629.0 ps, and with the fence register of the request checker and the express
+pick of the scope engine it is 156,518 cells with +639.2 ps (see Units
+alone). Its worst path still runs from the request
 checker into the scope engine's acknowledgment counters, and the engine with
 its order and parking tables is 59,290 cells.
 
@@ -966,10 +968,14 @@ and ``make synth SYN_DESIGN=rl_l2_atom``. Cells, macros and slack match the
 runs on earlier sources at the precision those were given, and none of the
 three has a failing endpoint.
 
-The ``rl_l1`` and ``rl_l2_bank`` rows were measured on the release sources,
-one run after the other with ``SYN_CORES=2`` on a shared 8-core machine, and
-neither has a failing endpoint. The tile took 5 min 58 s and the bank 7 min
-9 s. The largest process of each run was OpenROAD reading the netlist after
+The ``rl_l2_bank`` row was measured on the current sources. The ``rl_l1`` row
+was measured on the current sources too, after the fence register of the
+request checker and the express pick of the scope engine, in 14 min 46 s on a
+loaded machine, and has no failing endpoint. Just before those changes, with
+the pipeline seams, the tile and the bank were run one after the other with
+``SYN_CORES=2`` on a shared 8-core machine, and neither had a failing
+endpoint. The tile took 5 min 58 s (147,932 cells, +629.0 ps) and the bank
+7 min 9 s. The largest process of each run was OpenROAD reading the netlist after
 Yosys, at 0.64 GiB for the tile and 0.82 GiB for the bank (Yosys itself
 peaked at 0.35 and 0.56 GiB). Synthesis keeps neither ``rl_l1_data`` nor
 ``rl_l1_xreq`` as a module of its own, only the latter's queue, and
@@ -985,9 +991,9 @@ before those three modules were split out, the same runs gave the tile
      - Macros
      - Worst setup slack (ps)
    * - ``rl_l1``
-     - 147,932
+     - 156,518
      - 28
-     - 629.0
+     - 639.2
    * - ``rl_xbar``
      - 520,146
      - 0

@@ -2134,7 +2134,9 @@ failed``.
      - Pass, on earlier sources and netlists
 
 The first three rows are one run of ``make netlist`` with ``JOBS=2`` on the
-release sources, with the netlists of ``make synth SYN_DESIGN=rl_l1`` and
+sources with the pipeline seams, before the fence register of the request
+checker and the express pick of the scope engine changed the tile, with the
+netlists of ``make synth SYN_DESIGN=rl_l1`` and
 ``SYN_DESIGN=rl_l2_bank`` on the same sources (see Synthesis and timing,
 Units alone). It took 18 minutes on a loaded machine. Its largest process was
 Verilator, which took 8 minutes and at most 7.6 GiB before the C++ compile.
