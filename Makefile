@@ -244,7 +244,10 @@ mutants:
 # SymbiYosys proofs of dv/formal, outside CI: a failed, errored, undecided or
 # timed-out proof fails the target
 FORMAL_JOBS ?= $(JOBS)
+# Seconds a proof may take before it counts as undecided. scope_fair took over
+# 600 s on a loaded three-core machine after the express pick of the scope engine.
+FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal
 formal:
-	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
+	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
