@@ -813,11 +813,56 @@ Whole top
 ``make synth`` (``SYN_DESIGN=rl_top``) synthesizes all four tiles, the
 crossbar, the four banks, both port multiplexers, the system unit and the
 register block in one Yosys run with ``SYNTH_HIERARCHICAL``. The latest run
-took the design with the system-scope unit and the fixes of the MSHR file
-described below, but before the clear pass of parked releases in the tile, the
-split of the L2 MSHR file and the shared AXI multiplexer of the DRAM and host
-ports. It took 2 h 47 min on a loaded 8-core machine, at most 6.2 GB, and
-has no failing endpoint.
+took the sources with the pipeline seams of the tile and the bank, before the
+fence register of the request checker and the express pick of the scope
+engine. It took 2 h 29 min on an 8-core machine shared with layouts, at most
+6.2 GB, and has no failing endpoint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (instance)
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+   * - Tiles ``g_tile[0..3].u_l1``
+     - 147,582 to 149,078 each
+     - 28 each
+     - +590.5 to +693.1 (scope engine counters)
+   * - Crossbar ``u_xbar``
+     - 525,910
+     - 0
+     - +1,471.1
+   * - Banks ``g_bank[0..3].u_bank``
+     - 217,400 to 219,204 each
+     - 39 each
+     - +788.1 to +878.8 (MSHR table)
+   * - Port multiplexers ``g_dram[0..1].u_mux``
+     - 3,261 and 3,191
+     - 0
+     - +1,904.1 and +1,917.9
+   * - System unit ``u_sys``
+     - 5,702
+     - 0
+     - +1,891.0
+   * - Register block ``u_csr``
+     - 8,678
+     - 0
+     - +1,611.6
+   * - ``rl_top``
+     - 2,018,435
+     - 268
+     - +590.5
+
+The output ports have +1,744.0 ps. The tile with the fence changes was
+synthesized alone afterwards (156,518 cells, +639.2 ps, see Units alone), but
+the whole top was not run again.
+
+The run before it took the design with the system-scope unit and the fixes of
+the MSHR file described below, but before the clear pass of parked releases in
+the tile, the split of the L2 MSHR file and the shared AXI multiplexer of the
+DRAM and host ports. It took 2 h 47 min on a loaded 8-core machine, at most
+6.2 GB, and has no failing endpoint.
 
 .. list-table::
    :header-rows: 1
