@@ -680,6 +680,36 @@ flow's steps, and the memory the peak of the largest step.
      - +693.9 / +990.7
      - +49.3 / +3.9
      - 36 min, 6.2
+   * - ``rl_l1_rsp``
+     - 24,239
+     - 25,803
+     - 0
+     - 8,652 (43.0 %)
+     - 27,397 of 27,397
+     - 0
+     - +946.2 / +1,100.0
+     - +95.1 / +51.4
+     - 166 min, 7.4
+   * - ``rl_l1_xreq``
+     - 6,536
+     - 7,459
+     - 0
+     - 2,370 (43.7 %)
+     - 7,990 of 7,990
+     - 0
+     - +970.1 / +1,118.4
+     - +103.9 / +51.5
+     - 50 min, 2.4
+   * - ``rl_l1_data``
+     - 88
+     - 2,214
+     - 4
+     - 26,596 (42.6 %)
+     - 4,285 of 4,285
+     - 0
+     - +1,776.0 / +1,834.8
+     - +88.4 / +103.4
+     - 44 min, 5.8
    * - ``rl_l1_check``
      - 11,186
      - 11,881
@@ -693,7 +723,26 @@ flow's steps, and the memory the peak of the largest step.
 
 Every block in the table has every net routed, no router DRC violation and no
 negative setup or hold slack at either corner, with the reset timed like any
-other input. ``rl_l2_wt`` and
+other input. ``rl_l2_pipe_front``, ``rl_l2_pipe_stage``, ``rl_l1_rsp``,
+``rl_l1_xreq`` and ``rl_l1_data`` pass ``make pnr`` as it stands, hold
+re-timed with the routed latency included. ``rl_scope`` passed on the tile
+before the fence register and express pick, and its run on the current tile
+had not finished detailed routing when these figures were taken, nor had
+``rl_l1_check`` and ``rl_l2_pipe_decide``. ``rl_l2_mshr`` and
+``rl_l2_pipe_input`` were stopped in detailed routing, ``rl_l1_lookup`` at the
+start of it and ``rl_l2_pipe_replay`` in global routing, to leave memory and
+cores for the smaller blocks. ``rl_l2_pipe_data``, ``rl_l1_mshr`` and
+``rl_l1_fill`` have not been laid out.
+
+``rl_l1_rsp`` had its inputs given 112.0 ps after the clock tree and a routed
+tree of 103.9 ps at the least, so its re-timed hold is +87.0 ps at the slow
+corner and +51.4 ps at the fast one, below the flow's own +95.1 ps. Its
+detailed routing ran while the machine was swapping under four other layouts,
+which is most of its run time. ``rl_l1_data`` failed global routing with the
+automatic macro placement (total overflow 7,415, 5,282 of it on M6) and
+passes with the floorplan of Layout. Its re-timed hold is +77.8 ps and
++92.8 ps with the routed 76.3 ps on its inputs. Its cells after synthesis are
+the column multiplexers and the four macros. ``rl_l2_wt`` and
 ``rl_l1_check`` were laid out before the inputs' earliest change took the
 clock tree latency (see Constraints), with 156.25 ps, which asks more of
 their hold repair than the present setting. Their work folders therefore have
