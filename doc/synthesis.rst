@@ -711,24 +711,25 @@ flow's steps, and the memory the peak of the largest step.
      - +88.4 / +103.4
      - 44 min, 5.8
    * - ``rl_l1_check``
-     - 11,186
-     - 11,881
+     - 14,507
+     - 14,665
      - 0
-     - 3,860 (42.1 %)
-     - 12,313 of 12,313
+     - 4,974 (41.5 %)
+     - 15,030 of 15,030
      - 0
-     - +976.9 / +1,160.6
-     - +29.0 / +51.0
-     - 21 min, 5.0
+     - +1,025.9 / +1,176.4
+     - +92.7 / +51.1
+     - 57 min, 4.6
 
 Every block in the table has every net routed, no router DRC violation and no
 negative setup or hold slack at either corner, with the reset timed like any
 other input. ``rl_l2_pipe_front``, ``rl_l2_pipe_stage``, ``rl_l1_rsp``,
-``rl_l1_xreq`` and ``rl_l1_data`` pass ``make pnr`` as it stands, hold
+``rl_l1_xreq``, ``rl_l1_data`` and ``rl_l1_check`` pass ``make pnr`` as it
+stands, hold
 re-timed with the routed latency included. ``rl_scope`` passed on the tile
 before the fence register and express pick, and its run on the current tile
 had not finished detailed routing when these figures were taken, nor had
-``rl_l1_check`` and ``rl_l2_pipe_decide``. ``rl_l2_mshr`` and
+that of ``rl_l2_pipe_decide``. ``rl_l2_mshr`` and
 ``rl_l2_pipe_input`` were stopped in detailed routing, ``rl_l1_lookup`` at the
 start of it and ``rl_l2_pipe_replay`` in global routing, to leave memory and
 cores for the smaller blocks. ``rl_l2_pipe_data``, ``rl_l1_mshr`` and
@@ -742,12 +743,13 @@ which is most of its run time. ``rl_l1_data`` failed global routing with the
 automatic macro placement (total overflow 7,415, 5,282 of it on M6) and
 passes with the floorplan of Layout. Its re-timed hold is +77.8 ps and
 +92.8 ps with the routed 76.3 ps on its inputs. Its cells after synthesis are
-the column multiplexers and the four macros. ``rl_l2_wt`` and
-``rl_l1_check`` were laid out before the inputs' earliest change took the
-clock tree latency (see Constraints), with 156.25 ps, which asks more of
-their hold repair than the present setting. Their work folders therefore have
-no ``4_rl_io_latency.rpt``, and their figures were read by
-``syn/pnr_report.py`` before it checked that latency.
+the column multiplexers and the four macros. ``rl_l2_wt`` was laid out before the inputs' earliest change took the clock
+tree latency (see Constraints), with 156.25 ps, which asks more of its hold
+repair than the present setting. Its work folder therefore has no
+``4_rl_io_latency.rpt``, and its figures were read by ``syn/pnr_report.py``
+before it checked that latency. ``rl_l1_check`` was laid out again on the
+current tile, with its fence register, and passes ``make pnr`` (re-timed hold
++90.5 ps and +51.1 ps with the routed 84.8 ps on its inputs).
 
 ``rl_l2_pipe_front`` passes ``make pnr`` with the re-timed hold of
 Constraints. Its inputs were given 26.0 ps after the clock tree (three
