@@ -245,8 +245,9 @@ mutants:
 # timed-out proof fails the target
 FORMAL_JOBS ?= $(JOBS)
 # Seconds a proof may take before it counts as undecided. scope_fair took over
-# 600 s on a loaded three-core machine after the express pick of the scope engine.
-FORMAL_TIMEOUT ?= 1200
+# 600 s on a loaded three-core machine after the express pick of the scope
+# engine, and 893 s alone on one loaded core.
+FORMAL_TIMEOUT ?= 1800
 
 .PHONY: formal
 formal:

@@ -1233,7 +1233,7 @@ interesting cases.
 one line a proof with its kind and wall-clock time, and ends with ``formal: N
 passed, N failed``. A proof counts only when SymbiYosys reports PASS. A failed
 assertion, an error, an induction that does not close, an unreached cover or
-a time-out (1,200 s a proof, ``FORMAL_TIMEOUT``) fails the target. The target is not part of
+a time-out (1,800 s a proof, ``FORMAL_TIMEOUT``) fails the target. The target is not part of
 ``make ci``. One proof runs with
 
 .. code-block:: sh
@@ -2199,7 +2199,7 @@ run. The steps and their own bounds are:
    * - Formal
      - ``make formal``
      - ``FORMAL_JOBS`` proofs, longest first
-     - 1,200 s a proof
+     - 1,800 s a proof
    * - Planted faults
      - ``make mutants``
      - ``JOBS`` rows, each with its own build of its testbench, one row of
@@ -2280,9 +2280,10 @@ the length of the first group, and its time is almost all in the solvers
 1,110 s of proofs in the second run). In an earlier run of ``make ci JOBS=2``
 on a machine whose load average was between 9 and 23,
 ``sys_gen_cover_small`` took 479 s and ``sys_gen_progress_small`` 441 s, so
-the limit of a proof was raised from 600 s to 1,200 s once the express pick
-of the scope engine made ``scope_fair`` larger and a run of ``.ci/run`` on
-three cores beside layouts stopped it at 600 s.
+the limit of a proof was raised from 600 s to 1,800 s once the express pick
+of the scope engine made ``scope_fair`` larger. A run of ``.ci/run`` on three
+cores beside layouts stopped it at 600 s, and alone on one loaded core it
+passed in 893 s.
 
 Before the cache, 1,800 of the 1,971 CPU seconds of the planted faults were
 C++ compiles, because each row built its testbench from nothing in a copy of
