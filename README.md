@@ -126,8 +126,10 @@ bank suites at those sizes too.
 
 ## Measured results
 
-Targets, coverage, proofs and planted faults come from the CI run named in
-Known issues, on the sources of this README.
+The fence figures, proofs and planted faults are from runs on the sources of
+this README. The other targets and coverage are from the two-core CI run just
+before the fence register of the request checker and the express pick of the
+scope engine, which changed only the tile's fence path (see Known issues).
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
@@ -137,7 +139,7 @@ Known issues, on the sources of this README.
 | Fence latency, one warp releasing at a time, ports at least 75% busy | at most 4 cycles | 4 cycles | `make test` (`test_target_fence_latency`) |
 | Fence latency, several warps of one CU releasing together | at most 4 cycles | 12 cycles worst of 2,802 trials, 11 above 4 (known failure) | `make test` (`test_target_fence_latency_warps`) |
 | RTL line and branch coverage, unit and top-level suites, with the cover points of the test plan | at least 90% each, every cover point hit | 99.9% of lines, 99.8% of branches, 15 of 15 cover points (3 exclusions with reasons in `dv/coverage/exclusions.tsv`) | `make coverage` |
-| SymbiYosys proofs and covers | every one passes | 27 proofs and covers; every one passed in the two-core run, and `scope_fair` timed out at 600 s in a loaded run after the fence changes (see Known issues) | `make formal` |
+| SymbiYosys proofs and covers | every one passes | 27 proofs and covers: 26 passed in the last run on these sources, and `scope_fair` passed alone in 893 s after it had exceeded the former 600 s limit in that run | `make formal` |
 | Planted faults | each caught, at most two waived | 38 rows: 34 caught, 2 waived, 2 proved equivalent | `make mutants` |
 | `bash .ci/run` on a clean clone, two cores (`taskset -c 0,1`, `JOBS=2`), other jobs on the other cores | under 120 minutes in CI | 31.2 minutes, on the sources before the fence changes of the tile | `.ci/run` |
 | `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 156,518, 28, +639 ps (scope engine, no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
@@ -171,7 +173,7 @@ taken from the routed tree.
 | `rl_l1_xreq` | 6,536 / 7,459 | 0 | 7,990 of 7,990 | 0 | +970 / +1,118 | +104 / +52 | pass |
 | `rl_l1_data` | 88 / 2,214 | 4 | 4,285 of 4,285 | 0 | +1,776 / +1,835 | +88 / +103 (re-timed +78 / +93) | pass |
 | `rl_scope` | 12,649 / 15,138 | 10 | 16,807 of 16,807 | 0 | +386 / +822 | +48 / +20 | pass before the fence changes; the run on the current tile was in detailed routing |
-| `rl_l1_check` | | | | | | | running when these figures were taken |
+| `rl_l1_check` | 14,507 / 14,665 | 0 | 15,030 of 15,030 | 0 | +1,026 / +1,176 | +93 / +51 (re-timed +91 / +51) | pass |
 | `rl_l1_lookup` | | | | | | | stopped at the start of detailed routing |
 | `rl_l1_mshr` | | | | | | | not run |
 | `rl_l1_fill` | | | | | | | not run |
@@ -180,8 +182,8 @@ taken from the routed tree.
 
 Release sign-off:
 
-- `make pnr` has not passed on every block. Passing with the final flow: `rl_l2_pipe_front`, `rl_l2_pipe_stage`, `rl_l1_rsp`, `rl_l1_xreq` and `rl_l1_data`.
-  `rl_scope` passed on the tile before the fence changes and its run on the current tile, like those of `rl_l1_check` and `rl_l2_pipe_decide`, had not finished. `rl_l2_mshr` and `rl_l2_pipe_input` were stopped in detailed
+- `make pnr` has not passed on every block. Passing with the final flow: `rl_l2_pipe_front`, `rl_l2_pipe_stage`, `rl_l1_rsp`, `rl_l1_xreq`, `rl_l1_data` and `rl_l1_check`.
+  `rl_scope` passed on the tile before the fence changes, and its run on the current tile, like that of `rl_l2_pipe_decide`, had not finished. `rl_l2_mshr` and `rl_l2_pipe_input` were stopped in detailed
   routing to free memory and cores for smaller blocks, and `rl_l2_pipe_data`,
   `rl_l1_mshr`, `rl_l1_fill` and `rl_l2_wt` have not been run with the final
   flow. The best earlier figures are in Synthesis and timing, Layout runs:
@@ -198,9 +200,13 @@ Release sign-off:
 - The whole top was synthesized (`make synth`, no failing endpoint) before the fence register and express pick of the tile. The tile with them was synthesized alone with no failing endpoint, but the whole top was not run again.
 - The netlist checks (`make netlist`) ran on the tile before its fence
   register and express pick, and were not repeated on the current tile.
+- `scope_fair` took longer than the 600 s limit of a proof in the last
+  `.ci/run` below, because the express pick's budget makes the scope engine's
+  fairness proof larger. The limit is now 1,800 s (`FORMAL_TIMEOUT`). Run alone on one loaded core, `scope_fair` passed in 893 s.
 - The two-core CI time (31.2 minutes) was measured before the fence changes
-  of the tile. The last `.ci/run` on the current sources ran on three cores
-  beside layouts (see the closing figures of the verification note, CI time).
+  of the tile. The last `.ci/run` of the tile with those changes ran on three
+  cores beside four layouts: lint, elab, the model self-tests and the planted
+  faults passed, the formal step failed only on that time-out, and the coverage step had not finished when these figures were taken.
 
 Targets:
 
