@@ -259,6 +259,17 @@ Some blocks need a floorplan of their own, which ``syn/config.mk`` sets by
        (``MACRO_PLACEMENT_TCL``)
      - Global routing failed at 40 % with the macros of the automatic
        placement (see Layout runs)
+   * - ``rl_l2_pipe_stage``
+     - Die 110 x 110 µm, core 1 µm inside it, and the eleven tag array macros
+       placed by ``syn/rl_l2_pipe_stage_macros.tcl`` (``MACRO_PLACEMENT_TCL``)
+     - 3,735 ports for 1,110 µm² of cells and 2,575 µm² of macros. At 40 %
+       the automatic macro placement put the macros in two rows 3 µm from the
+       top and bottom edges, and global routing did not clear its overflow.
+   * - ``rl_l1_data``
+     - Die 130 x 210 µm, core 1 µm inside it, and the four data macros placed
+       by ``syn/rl_l1_data_macros.tcl`` (``MACRO_PLACEMENT_TCL``)
+     - Global routing failed at 40 % with the macros of the automatic
+       placement, with a total overflow of 7,415, most of it on M6
 
 The macros of ``rl_scope`` are fakeregfile_64x64, 8.36 µm wide and 28 µm
 tall, with all 210 pins on one long edge (left in R0, right in MY). The
@@ -269,6 +280,21 @@ at 66 µm (30 and 63 µm). Every pin edge then faces at least 12 µm of core,
 and every macro stands at least 12 µm inside the core's edge, so no port sits
 over a macro. Neighboring columns of the parking table go into one pair. The
 script fails if the block has other than ten macros.
+
+The script for ``rl_l2_pipe_stage`` finds the macros by their instance names
+(``u_tags/g_macro.g_row[0].g_col[N].u_macro``) and places them in column
+order. A fakeregfile_64x64 is 8.36 x 28 µm with every pin on its left edge, so
+the columns go in back-to-back pairs, one as placed (R0) and one mirrored
+(MY), with their pins facing outward. Three pairs sit in a row from 14 µm up,
+and two pairs and the last column in a row from 68 µm up. In both rows the
+slots start at 14, 47 and 80 µm. No macro comes within 13 µm of a die edge, and
+every pin edge faces at least 12 µm of standard cells.
+
+The data macros of ``rl_l1_data`` are fakeram7_256x256, 33.25 x 84 µm, with
+about 800 pins on their left edge. ``syn/rl_l1_data_macros.tcl`` places them
+as two back-to-back pairs stacked in one column, from 15 µm and 111 µm up,
+with the left edge of each pair at 31 µm, so that each pin edge faces a
+channel of about 30 µm of core and no macro sits under a port edge.
 
 Layout sizes
 ~~~~~~~~~~~~
@@ -644,25 +670,86 @@ flow's steps, and the memory the peak of the largest step.
      - +385.7 / +821.5
      - +48.2 / +19.7
      - 48 min, 5.8
+   * - ``rl_l2_pipe_stage``
+     - 5,824
+     - 10,995
+     - 11
+     - 11,629 (35.7 %)
+     - 12,580 of 12,580
+     - 0
+     - +693.9 / +990.7
+     - +49.3 / +3.9
+     - 36 min, 6.2
+   * - ``rl_l1_rsp``
+     - 24,239
+     - 25,803
+     - 0
+     - 8,652 (43.0 %)
+     - 27,397 of 27,397
+     - 0
+     - +946.2 / +1,100.0
+     - +95.1 / +51.4
+     - 166 min, 7.4
+   * - ``rl_l1_xreq``
+     - 6,536
+     - 7,459
+     - 0
+     - 2,370 (43.7 %)
+     - 7,990 of 7,990
+     - 0
+     - +970.1 / +1,118.4
+     - +103.9 / +51.5
+     - 50 min, 2.4
+   * - ``rl_l1_data``
+     - 88
+     - 2,214
+     - 4
+     - 26,596 (42.6 %)
+     - 4,285 of 4,285
+     - 0
+     - +1,776.0 / +1,834.8
+     - +88.4 / +103.4
+     - 44 min, 5.8
    * - ``rl_l1_check``
-     - 11,186
-     - 11,881
+     - 14,507
+     - 14,665
      - 0
-     - 3,860 (42.1 %)
-     - 12,313 of 12,313
+     - 4,974 (41.5 %)
+     - 15,030 of 15,030
      - 0
-     - +976.9 / +1,160.6
-     - +29.0 / +51.0
-     - 21 min, 5.0
+     - +1,025.9 / +1,176.4
+     - +92.7 / +51.1
+     - 57 min, 4.6
 
 Every block in the table has every net routed, no router DRC violation and no
 negative setup or hold slack at either corner, with the reset timed like any
-other input. ``rl_l2_wt`` and
-``rl_l1_check`` were laid out before the inputs' earliest change took the
-clock tree latency (see Constraints), with 156.25 ps, which asks more of
-their hold repair than the present setting. Their work folders therefore have
-no ``4_rl_io_latency.rpt``, and their figures were read by
-``syn/pnr_report.py`` before it checked that latency.
+other input. ``rl_l2_pipe_front``, ``rl_l2_pipe_stage``, ``rl_l1_rsp``,
+``rl_l1_xreq``, ``rl_l1_data`` and ``rl_l1_check`` pass ``make pnr`` as it
+stands, hold
+re-timed with the routed latency included. ``rl_scope`` passed on the tile
+before the fence register and express pick, and its run on the current tile
+had not finished detailed routing when these figures were taken, nor had
+that of ``rl_l2_pipe_decide``. ``rl_l2_mshr`` and
+``rl_l2_pipe_input`` were stopped in detailed routing, ``rl_l1_lookup`` at the
+start of it and ``rl_l2_pipe_replay`` in global routing, to leave memory and
+cores for the smaller blocks. ``rl_l2_pipe_data``, ``rl_l1_mshr`` and
+``rl_l1_fill`` have not been laid out.
+
+``rl_l1_rsp`` had its inputs given 112.0 ps after the clock tree and a routed
+tree of 103.9 ps at the least, so its re-timed hold is +87.0 ps at the slow
+corner and +51.4 ps at the fast one, below the flow's own +95.1 ps. Its
+detailed routing ran while the machine was swapping under four other layouts,
+which is most of its run time. ``rl_l1_data`` failed global routing with the
+automatic macro placement (total overflow 7,415, 5,282 of it on M6) and
+passes with the floorplan of Layout. Its re-timed hold is +77.8 ps and
++92.8 ps with the routed 76.3 ps on its inputs. Its cells after synthesis are
+the column multiplexers and the four macros. ``rl_l2_wt`` was laid out before the inputs' earliest change took the clock
+tree latency (see Constraints), with 156.25 ps, which asks more of its hold
+repair than the present setting. Its work folder therefore has no
+``4_rl_io_latency.rpt``, and its figures were read by ``syn/pnr_report.py``
+before it checked that latency. ``rl_l1_check`` was laid out again on the
+current tile, with its fence register, and passes ``make pnr`` (re-timed hold
++90.5 ps and +51.1 ps with the routed 84.8 ps on its inputs).
 
 ``rl_l2_pipe_front`` passes ``make pnr`` with the re-timed hold of
 Constraints. Its inputs were given 26.0 ps after the clock tree (three
@@ -722,7 +809,23 @@ faced open core or the back of a neighbor, had no overflow. The floorplan of
 Layout, the first one tried, ended global routing with no overflow, with
 140,499 µm of wire against 228,717 µm before.
 
-The remaining eight blocks have no layout figures here.
+The first run of ``rl_l2_pipe_stage`` had the default floorplan, a core of
+9,192 µm² at 40 %, in which the automatic macro placement put the eleven tag
+array macros in two rows 3 µm from the top and bottom edges. Global routing
+ran all 30 extra iterations and still had an overflow of 30 in 26 cells of its
+grid, every one vertical. The flow's congestion report (``congestion-30.rpt``)
+put 23 of the cells, with 27 of the overflow, at the left edge within 8 µm of
+it and between 66.7 and 70.1 µm up, just below the top left macro, and the
+other 3 beside the top of the bottom left macro. The nets there are port bits
+(``i_p1_ways``, ``o_p2_ways``, ``o_p3`` to ``o_p5``) whose pins sit on the
+left edge beside those macros, 3 µm from them. With the floorplan of Layout,
+global routing had no overflow after 3 extra iterations, and the block passes
+``make pnr``. Its inputs were given 122.0 ps after the clock tree (three
+quarters of 163.8 ps), and the routed tree has 127.1 ps at the least, so the
+re-timed hold is the flow's own, +49.3 ps at the slow corner and +3.9 ps at
+the fast one. The hold repair after its clock tree added 1,309 buffers for
+882 endpoints, which is most of the growth from synthesis to layout. Detailed
+routing took 27 of its 36 minutes and the peak memory of the run.
 
 The first attempt at a layout took the whole bank at the layout sizes (``make
 pnr PNR_DESIGN=rl_l2_bank`` as the target was then). Its floorplan had a core
@@ -746,6 +849,12 @@ when either is missing. The verification document describes the checks
 (Netlist checks). The target runs outside CI, and the netlists stay in the
 build folders.
 
+The latest run took the netlists of the ``rl_l1`` and ``rl_l2_bank`` rows of
+Units alone, on the same sources, with ``JOBS=2``, and all four checks
+passed. Both netlists came out of reset with every control output known, and
+``test_l1_hit_miss`` and ``test_random_seed1`` passed with both in place (see
+Verification, Netlist checks, for the figures of the run).
+
 Results
 -------
 
@@ -755,11 +864,56 @@ Whole top
 ``make synth`` (``SYN_DESIGN=rl_top``) synthesizes all four tiles, the
 crossbar, the four banks, both port multiplexers, the system unit and the
 register block in one Yosys run with ``SYNTH_HIERARCHICAL``. The latest run
-took the design with the system-scope unit and the fixes of the MSHR file
-described below, but before the clear pass of parked releases in the tile, the
-split of the L2 MSHR file and the shared AXI multiplexer of the DRAM and host
-ports. It took 2 h 47 min on a loaded 8-core machine, at most 6.2 GB, and
-has no failing endpoint.
+took the sources with the pipeline seams of the tile and the bank, before the
+fence register of the request checker and the express pick of the scope
+engine. It took 2 h 29 min on an 8-core machine shared with layouts, at most
+6.2 GB, and has no failing endpoint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (instance)
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+   * - Tiles ``g_tile[0..3].u_l1``
+     - 147,582 to 149,078 each
+     - 28 each
+     - +590.5 to +693.1 (scope engine counters)
+   * - Crossbar ``u_xbar``
+     - 525,910
+     - 0
+     - +1,471.1
+   * - Banks ``g_bank[0..3].u_bank``
+     - 217,400 to 219,204 each
+     - 39 each
+     - +788.1 to +878.8 (MSHR table)
+   * - Port multiplexers ``g_dram[0..1].u_mux``
+     - 3,261 and 3,191
+     - 0
+     - +1,904.1 and +1,917.9
+   * - System unit ``u_sys``
+     - 5,702
+     - 0
+     - +1,891.0
+   * - Register block ``u_csr``
+     - 8,678
+     - 0
+     - +1,611.6
+   * - ``rl_top``
+     - 2,018,435
+     - 268
+     - +590.5
+
+The output ports have +1,744.0 ps. The tile with the fence changes was
+synthesized alone afterwards (156,518 cells, +639.2 ps, see Units alone), but
+the whole top was not run again.
+
+The run before it took the design with the system-scope unit and the fixes of
+the MSHR file described below, but before the clear pass of parked releases in
+the tile, the split of the L2 MSHR file and the shared AXI multiplexer of the
+DRAM and host ports. It took 2 h 47 min on a loaded 8-core machine, at most
+6.2 GB, and has no failing endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -804,9 +958,12 @@ SYN_DESIGN=rl_l2_bank``). The tile was 144,612 cells with +644.0 ps after the
 clear pass of parked releases, 146,607 cells with +631.1 ps after the
 round-robin picks of the scope engine, and is 147,371 cells with +611.3 ps
 with the turns of fence answers and response beats at the CU port (``make
-synth SYN_DESIGN=rl_l1``). Its worst path still runs from the request checker
-into the scope engine's acknowledgment counters, and the engine with its
-order and parking tables is 60,042 cells.
+synth SYN_DESIGN=rl_l1``). With the pipeline seams it was 147,932 cells with
++629.0 ps, and with the fence register of the request checker and the express
+pick of the scope engine it is 156,518 cells with +639.2 ps (see Units
+alone). Its worst path still runs from the request
+checker into the scope engine's acknowledgment counters, and the engine with
+its order and parking tables is 59,290 cells.
 
 The run before it took the design without the system-scope unit. On a shared 8-core machine Yosys took
 1 h 14 min and at most 3.7 GB, and OpenSTA in ``syn/report.py`` took about
@@ -900,13 +1057,27 @@ These figures are from ``make synth SYN_DESIGN=<unit>`` at the slow corner
 before placement. Every unit is synthesized alone, with its ports constrained
 as if they were the ports of the top. The ``rl_l1`` row is the tile after the
 changes below, and the ``rl_l2_bank`` row is the bank with the MSHR file
-described under L2 bank. The ``rl_xbar``, ``rl_mem_mux`` and ``rl_l2_atom``
-rows were measured on the current sources with ``make synth
-SYN_DESIGN=rl_xbar``, ``make synth SYN_DESIGN=rl_mem_mux`` and ``make synth
-SYN_DESIGN=rl_l2_atom``. Cells, macros and slack match the runs on earlier
-sources at the precision those were given, and none of the three has a
-failing endpoint. The ``rl_l1`` and ``rl_l2_bank`` rows were not repeated on
-the current sources.
+split as described under Where the bank's cells go. The ``rl_xbar``,
+``rl_mem_mux`` and ``rl_l2_atom`` rows were measured on the current sources
+with ``make synth SYN_DESIGN=rl_xbar``, ``make synth SYN_DESIGN=rl_mem_mux``
+and ``make synth SYN_DESIGN=rl_l2_atom``. Cells, macros and slack match the
+runs on earlier sources at the precision those were given, and none of the
+three has a failing endpoint.
+
+The ``rl_l2_bank`` row was measured on the current sources. The ``rl_l1`` row
+was measured on the current sources too, after the fence register of the
+request checker and the express pick of the scope engine, in 14 min 46 s on a
+loaded machine, and has no failing endpoint. Just before those changes, with
+the pipeline seams, the tile and the bank were run one after the other with
+``SYN_CORES=2`` on a shared 8-core machine, and neither had a failing
+endpoint. The tile took 5 min 58 s (147,932 cells, +629.0 ps) and the bank
+7 min 9 s. The largest process of each run was OpenROAD reading the netlist after
+Yosys, at 0.64 GiB for the tile and 0.82 GiB for the bank (Yosys itself
+peaked at 0.35 and 0.56 GiB). Synthesis keeps neither ``rl_l1_data`` nor
+``rl_l1_xreq`` as a module of its own, only the latter's queue, and
+``rl_l2_pipe_stage`` is 11,901 cells with 11 macros. On the sources just
+before those three modules were split out, the same runs gave the tile
+147,492 cells with +654.0 ps and the bank 219,015 cells with +609.3 ps.
 
 .. list-table::
    :header-rows: 1
@@ -916,17 +1087,17 @@ the current sources.
      - Macros
      - Worst setup slack (ps)
    * - ``rl_l1``
-     - 145,560
+     - 156,518
      - 28
-     - 610.6
+     - 639.2
    * - ``rl_xbar``
      - 520,146
      - 0
      - 1506.9
    * - ``rl_l2_bank``
-     - 217,479
+     - 219,376
      - 39
-     - 550.7
+     - 531.1
    * - ``rl_mem_mux``
      - 3,260
      - 0
@@ -944,12 +1115,19 @@ the FP32 adder into the result register, with 35 cells, and the loop from
 that register back to itself has +1,453.5 ps (see *Atomic ALU*). All three
 worst paths start at an input with the 30 % input delay.
 
+In the tile the worst path runs from a register of the request checker
+through 40 cells into the scope engine's acknowledgment counters. In the bank
+it starts at ``i_gen`` and runs through the P2 decision into the state of an
+entry in the MSHR table, with 38 cells.
+
 L2 bank
 ~~~~~~~
 
-The bank row comes from ``make synth SYN_DESIGN=rl_l2_bank``. Like every
-figure here it is taken before placement and covers setup checks at register
-and macro data pins and at the output ports. Hold was not checked. The report
+The split below is from an earlier run of ``make synth SYN_DESIGN=rl_l2_bank``,
+before the MSHR file was split into its entry table, read side and fill
+storage, which gave the bank 217,479 cells and +550.7 ps. Like every figure
+here it is taken before placement and covers setup checks at register and
+macro data pins and at the output ports. Hold was not checked. The report
 splits it by unit as follows.
 
 .. list-table::
