@@ -2238,54 +2238,57 @@ did not record per step. A later eight-core run, also before the cache, took
    * - Lint
      - 67
      - 147, 96
-     - 109, 92
+     - 130, 96
    * - Elab
      - 62
      - 133, 48
-     - 119, 45
+     - 114, 43
    * - Model self-tests
      - 11
      - 26, 9
-     - 20, 8
+     - 19, 7
    * - Formal
      - 143
      - 559, 847
-     - 405, 655
+     - 398, 647
    * - Planted faults
      - 379
      - 1,256, 1,971
-     - 442, 816
+     - 317, 608
    * - Coverage
      - 817
      - 1,598, 3,027
-     - 1,305, 2,230
+     - 988, 1,935
    * - Total of ``make ci``
      - 1,339
      - 3,413 (56.9 min), 5,998
-     - 2,152 (35.9 min), 3,846
+     - 1,703 (28.4 min), 3,336
 
-With the cache, the whole of ``bash .ci/run`` took 2,169 s (36.2 min),
-including ``apt-get`` and the Python packages, and 517 of the run's 1,037
-compiles came from the cache. Two runs with the cache on the sources before
-the fence changes took 1,836 s and 1,869 s (``make ci`` 1,822 s and 1,851 s,
-planted faults 322 s and 319 s, coverage 1,170 s and 1,126 s). The first
-four steps run side by side, so each of their wall-clock times is that of a
-step sharing the machine.
+With the cache, the whole of ``bash .ci/run`` took 1,720 s (28.7 min),
+including ``apt-get`` and the Python packages, and 515 of the run's 1,037
+compiles came from the cache. A run on the sources one merge earlier, with the
+600 s limit of a proof, took 2,169 s (``make ci`` 2,152 s, planted faults
+442 s, coverage 1,305 s), and two runs on the sources before the fence changes
+took 1,836 s and 1,869 s (``make ci`` 1,822 s and 1,851 s, planted faults
+322 s and 319 s, coverage 1,170 s and 1,126 s). The first four steps run side
+by side, so each of their wall-clock times is that of a step sharing the
+machine.
 
 CPU times change with the load of the other cores by as much as a third. In
-those two runs the formal step, whose proofs were the same as in the second
-run of the table, took 542 and 675 CPU seconds against 847, and the top-level
-tests of the coverage step took 1,532 s and 1,528 s added up against 1,993 s.
-On two cores the formal step sets the length of the first group, and its time
-is almost all in the solvers (``scope_bound``, ``xbar_rsp_port_small`` and
-``scope_fair`` took 540 of the 1,110 s of proofs in the second run). In an
-earlier run of ``make ci JOBS=2`` on a machine whose load average was between
-9 and 23, ``sys_gen_cover_small`` took 479 s and ``sys_gen_progress_small``
-441 s, so the limit of a proof was raised from 600 s to 1,800 s once the
-express pick of the scope engine made ``scope_fair`` larger. A run of
-``.ci/run`` on three cores beside layouts stopped it at 600 s, and alone on
-one loaded core it passed in 893 s. In the third run of the table, which has
-the express pick and still the 600 s limit, it passed in 159 s.
+the two runs before the fence changes the formal step, whose proofs were
+the same as in the second run of the table, took 542 and 675 CPU seconds
+against 847, and the top-level tests of the coverage step took 1,532 s and
+1,528 s added up against 1,993 s. On two cores the formal step sets the length
+of the first group, and its time is almost all in the solvers
+(``scope_bound``, ``xbar_rsp_port_small`` and ``scope_fair`` took 540 of the
+1,110 s of proofs in the second run). In an earlier run of ``make ci JOBS=2``
+on a machine whose load average was between 9 and 23, ``sys_gen_cover_small``
+took 479 s and ``sys_gen_progress_small`` 441 s, so the limit of a proof was
+raised from 600 s to 1,800 s once the express pick of the scope engine made
+``scope_fair`` larger. A run of ``.ci/run`` on three cores beside
+layouts stopped it at 600 s, and alone on one loaded core it passed in 893 s.
+In the third run of the table, which has the express pick, it passed in 132 s,
+and in 159 s in the run before it with the 600 s limit.
 
 Before the cache, 1,800 of the 1,971 CPU seconds of the planted faults were
 C++ compiles, because each row built its testbench from nothing in a copy of

@@ -141,7 +141,7 @@ scope engine, which changed only the tile's fence path (see Known issues).
 | RTL line and branch coverage, unit and top-level suites, with the cover points of the test plan | at least 90% each, every cover point hit | 99.9% of lines, 99.8% of branches, 15 of 15 cover points (3 exclusions with reasons in `dv/coverage/exclusions.tsv`) | `make coverage` |
 | SymbiYosys proofs and covers | every one passes | 27 proofs and covers: 26 passed in the last run on these sources, and `scope_fair` passed alone in 893 s after it had exceeded the former 600 s limit in that run | `make formal` |
 | Planted faults | each caught, at most two waived | 38 rows: 34 caught, 2 waived, 2 proved equivalent | `make mutants` |
-| `bash .ci/run` on a clean clone, two cores (`taskset -c 0,1`, `JOBS=2`), other jobs on the other cores | under 120 minutes in CI | 36.2 minutes, on the sources with the fence changes of the tile and the former 600 s limit of a proof | `.ci/run` |
+| `bash .ci/run` on a clean clone, two cores (`taskset -c 0,1`, `JOBS=2`), other jobs on the other cores | under 120 minutes in CI | 28.7 minutes, on the sources with the fence changes of the tile | `.ci/run` |
 | `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 156,518, 28, +639 ps (scope engine, no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
 | `rl_l2_bank` synthesized alone | 3.125 ns clock | 219,376, 39, +531 ps (MSHR table, no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
@@ -203,9 +203,9 @@ Release sign-off:
 - `scope_fair` took longer than the 600 s limit of a proof in the last
   `.ci/run` below, because the express pick's budget makes the scope engine's
   fairness proof larger. The limit is now 1,800 s (`FORMAL_TIMEOUT`). Run alone on one loaded core, `scope_fair` passed in 893 s.
-- The two-core CI time (36.2 minutes) was measured with the fence changes of
-  the tile, before the limit of a proof was raised, and every step passed
-  there (`scope_fair` in 159 s). A `.ci/run` on three cores beside four
+- The two-core CI time (28.7 minutes) was measured with the fence changes of
+  the tile, and every step passed there (`scope_fair` in 132 s, and in 159 s
+  in a run with the former 600 s limit). A `.ci/run` on three cores beside four
   layouts passed lint, elab, the model self-tests and the planted faults,
   failed the formal step only on that time-out, and its coverage step had not
   finished when these figures were taken.
