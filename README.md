@@ -126,10 +126,10 @@ bank suites at those sizes too.
 
 ## Measured results
 
-The fence figures, proofs and planted faults are from runs on the sources of
-this README. The other targets and coverage are from the two-core CI run just
-before the fence register of the request checker and the express pick of the
-scope engine, which changed only the tile's fence path (see Known issues).
+Targets, coverage, proofs and planted faults are from the two-core run of
+`bash .ci/run` on a clean clone of the sources of this README, in which every
+step passed. The fence latency of several warps is from the same suite, where
+its test is a listed known failure.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
@@ -139,7 +139,7 @@ scope engine, which changed only the tile's fence path (see Known issues).
 | Fence latency, one warp releasing at a time, ports at least 75% busy | at most 4 cycles | 4 cycles | `make test` (`test_target_fence_latency`) |
 | Fence latency, several warps of one CU releasing together | at most 4 cycles | 12 cycles worst of 2,802 trials, 11 above 4 (known failure) | `make test` (`test_target_fence_latency_warps`) |
 | RTL line and branch coverage, unit and top-level suites, with the cover points of the test plan | at least 90% each, every cover point hit | 99.9% of lines, 99.8% of branches, 15 of 15 cover points (3 exclusions with reasons in `dv/coverage/exclusions.tsv`) | `make coverage` |
-| SymbiYosys proofs and covers | every one passes | 27 proofs and covers: 26 passed in the last run on these sources, and `scope_fair` passed alone in 893 s after it had exceeded the former 600 s limit in that run | `make formal` |
+| SymbiYosys proofs and covers | every one passes | 27 of 27 proofs and covers pass (`scope_fair` in 132 s on two cores, 893 s alone on a loaded core) | `make formal` |
 | Planted faults | each caught, at most two waived | 38 rows: 34 caught, 2 waived, 2 proved equivalent | `make mutants` |
 | `bash .ci/run` on a clean clone, two cores (`taskset -c 0,1`, `JOBS=2`), other jobs on the other cores | under 120 minutes in CI | 28.7 minutes, on the sources with the fence changes of the tile | `.ci/run` |
 | `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 156,518, 28, +639 ps (scope engine, no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
