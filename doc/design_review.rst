@@ -7,7 +7,8 @@ same state, full queues, and errors and resets in mid-operation. Each fault
 below was shown with a failing case, and the plan was fixed before the RTL was
 written. The protocol models found one more fault, and a second reading of
 the plan produced the cases in the last table. The last column names the test
-or run that covers each fix.
+or run that covers each fix. The model runs are steps of ``make model``, which
+runs outside CI.
 
 Findings on the first plan
 --------------------------
@@ -57,10 +58,13 @@ Findings on the first plan
        starve crossbar and line buffer beats, the slot now gives way for one
        cycle after it has won twice in a row against a waiting beat. A fence
        answers within four cycles unless another warp's answer is picked
-       ahead of it.
+       ahead of it, or it reaches the tile in the cycle of its own last
+       acknowledgment and the slot is refused once.
      - ``test_dr04_fence_latency_with_pending_load``,
        ``test_target_fence_latency`` and the L1 unit test
-       ``test_response_fairness``
+       ``test_response_fairness``. Several warps releasing together are
+       measured by ``test_target_fence_latency_warps``, which still misses
+       the target and is a listed known failure.
    * - 5
      - An atomic forwarded from a stale held sector and lost an acknowledged
        store, and the line hazard made same-sector atomics replay (about 0.17
@@ -74,8 +78,10 @@ Findings on the first plan
      - timing
      - One-word loop register, dual-path FP32 adder with compound rounding,
        merge after the loop. The ALU is synthesized alone first.
-     - ``make synth SYN_DESIGN=rl_l2_atom``, where the loop arrives at
-       1,653 ps with +1,454 ps of slack before placement
+     - ``make synth SYN_DESIGN=rl_l2_atom`` and OpenSTA on its netlist, run
+       by hand because the report does not print the loop (Atomic ALU,
+       Timing). The loop arrives at 1,653 ps with +1,454 ps of slack before
+       placement.
    * - 7
      - The scrubber used only idle slots, so a bank kept busy by spinning
        atomics hung the generation advance after 15 system acquires.
