@@ -71,6 +71,13 @@ else ifeq ($(DESIGN_NAME),rl_l2_pipe_stage)
   export DIE_AREA  = 0 0 110 110
   export CORE_AREA = 1 1 109 109
   export MACRO_PLACEMENT_TCL = $(RL_ROOT)/syn/rl_l2_pipe_stage_macros.tcl
+# rl_l2_pipe_data had its macros placed along the bottom edge under the
+# ports, one data column with its 800 pins 4 um from the back of the next.
+# Its macros are placed by hand in the die the utilization gave it.
+else ifeq ($(DESIGN_NAME),rl_l2_pipe_data)
+  export DIE_AREA  = 0 0 205 205
+  export CORE_AREA = 1 1 204 204
+  export MACRO_PLACEMENT_TCL = $(RL_ROOT)/syn/rl_l2_pipe_data_macros.tcl
 else
   export CORE_UTILIZATION ?= 40
 endif
