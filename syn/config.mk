@@ -57,7 +57,7 @@ else ifeq ($(DESIGN_NAME),rl_scope)
   export CORE_AREA = 1 1 109 109
   export MACRO_PLACEMENT_TCL = $(RL_ROOT)/syn/rl_scope_macros.tcl
 # rl_l1_data failed global routing at 40 % with its four data macros placed
-# automatically, each with about 800 pins on one 84 um edge. Its macros are
+# automatically, each with 523 signal pins on one 84 um edge. Its macros are
 # placed by hand in a die with a channel in front of every pin edge.
 else ifeq ($(DESIGN_NAME),rl_l1_data)
   export DIE_AREA  = 0 0 130 210
@@ -72,7 +72,7 @@ else ifeq ($(DESIGN_NAME),rl_l2_pipe_stage)
   export CORE_AREA = 1 1 109 109
   export MACRO_PLACEMENT_TCL = $(RL_ROOT)/syn/rl_l2_pipe_stage_macros.tcl
 # rl_l2_pipe_data had its macros placed along the bottom edge under the
-# ports, one data column with its 800 pins 4 um from the back of the next.
+# ports, one data column with its 523 pins 4 um from the back of the next.
 # Its macros are placed by hand in the die the utilization gave it.
 else ifeq ($(DESIGN_NAME),rl_l2_pipe_data)
   export DIE_AREA  = 0 0 205 205

@@ -1,5 +1,5 @@
 # Data array macros of rl_l1_data, placed by hand as two back-to-back pairs
-# stacked in one column, pins outward, so that each pin edge of 800 pins faces
+# stacked in one column, pins outward, so that each pin edge of 523 signal pins faces
 # a channel of about 30 um of standard cells and no macro sits under a port edge
 
 # Lower left corner of each pair in um, for a die of 130 x 210 um
