@@ -32,6 +32,10 @@ so the RAM wrappers build their arrays from macros.
    * - ``SYN_CORES``
      - 2
      - Threads given to the flow
+   * - ``SYN_SIZE``
+     - empty (the product)
+     - Reduced size set of ``rl_pkg``, for example ``RL_LAYOUT`` (see Layout
+       sizes), passed to ``syn/config.mk`` as ``RL_SIZE``
 
 ``syn/config.mk`` is the ORFS design configuration. It takes the repository
 root from ``RL_ROOT`` and the platform files from ``PLATFORM_DIR``, so it holds
@@ -76,17 +80,18 @@ Flow settings
 With ``SYNTH_HIERARCHICAL`` set, ORFS keeps every module above the platform's
 keep size (1,000 NAND2 equivalents) and flattens the rest into its parent.
 A kept child does not count towards its parent's size, so a wrapper with
-little logic of its own is flattened even when its children are kept. In the whole top this
-happens to ``rl_l1``, ``rl_xbar`` and ``rl_l2_bank``. Their children stay, for
-example ``g_tile[0].u_l1.u_core`` or ``u_xbar.g_rsp_port[2].u_rsp_port``, and
-``syn/report.py`` gathers them again into their unit. The port multiplexers and
-``rl_csr`` are kept as they are.
+little logic of its own is flattened even when its children are kept. In the
+whole top this happens to ``rl_l1``, ``rl_xbar`` and ``rl_l2_bank``. Their
+children stay, for example ``g_tile[0].u_l1.u_core`` or
+``u_xbar.g_rsp_port[2].u_rsp_port``, and ``syn/report.py`` gathers them again
+into their unit. The port multiplexers and ``rl_csr`` are kept as they are.
 ``syn/asap7_macros.sv`` is not given to the flow, because ORFS black-boxes the
 macros from their Liberty files.
 
-The RAM wrappers pick macros by shape. For example, ``rl_ram_sp`` with 1024
-words of 256 bits becomes four fakeram7_256x256 macros behind a 256-bit, 4:1
-read multiplexer of about 2,000 cells.
+The RAM wrappers build an array of more than 4,096 bits from macros and keep a
+smaller one in flops. They pick macros by shape. For example, ``rl_ram_sp``
+with 1024 words of 256 bits becomes four fakeram7_256x256 macros behind a
+256-bit, 4:1 read multiplexer.
 
 Constraints
 -----------
@@ -127,26 +132,24 @@ In layout the clock is propagated, so a block's flops capture a tree latency
 after the ideal edge from which the port delays count. A neighbor's flop hangs
 off the same tree and launches that much later as well. Without that latency
 on the inputs, the hold repair after the clock tree would buffer every input
-bit for all of it. In ``rl_scope`` it stopped at its buffer limit with 843
-endpoints of up to -61 ps left, and in ``rl_l2_mshr`` with 4,123 endpoints
-of up to -137 ps. ``make pnr`` therefore runs the clock tree step's timing
+bit for all of it. ``make pnr`` therefore runs the clock tree step's timing
 repair itself (``SKIP_CTS_REPAIR_TIMING`` and the flow's ``POST_CTS_TCL``
 hook, ``syn/pnr_cts.tcl``). Before the repair it adds three quarters of the
-smallest clock latency at the block's flops, over both corners, to the
-earliest change of every input. The quarter left is room for routing, which
-still changes the tree. For example, ``rl_l2_mshr`` has a smallest latency of
-199.0 ps after the clock tree, so its inputs change 305.2 ps after the edge at
-the earliest. Setup checks and the outputs are unchanged.
+smallest clock latency at the block's flops, over both corners and rounded
+down to a whole picosecond, to the earliest change of every input, and writes
+that latency to ``4_rl_io_latency.rpt``. The quarter left is room for routing,
+which still changes the tree. Setup checks and the outputs are unchanged. A
+block without registers (``rl_l2_pipe_decide``) has no tree, and its inputs
+get no latency.
 
-Routing can still shorten the tree by more than that quarter, as it did in
-``rl_l2_mshr`` (see Layout runs). The final report step therefore times hold
-once more with the routed parasitics, with every input changing 5 % of the
-period plus the smaller of two latencies after the edge: the one given after
-the clock tree and the smallest latency of the routed tree over both corners.
-A block must have no negative hold slack at either corner in that timing as
-well. When the routed tree is the longer one, the timing is that of the
-flow's own final report, so the check is never looser than the latency the
-repair used.
+Routing can still shorten the tree by more than that quarter. The final report
+step therefore times hold once more with the routed parasitics, with every
+input changing 5 % of the period plus the smaller of two latencies after the
+edge: the one given after the clock tree and the smallest latency of the
+routed tree over both corners. A block must have no negative hold slack at
+either corner in that timing as well. When the routed tree is the longer one,
+the timing is that of the flow's own final report, so the check is never
+looser than the latency the repair used.
 
 There is one timing exception, and it applies before placement only.
 ``i_rst_n`` is a false path in synthesis, because the reset reaches every
@@ -172,10 +175,11 @@ reports.
 
 Yosys maps each kept module on its own, so a net that leaves one module and
 fans out inside a child is not buffered before placement. A write mask that
-reaches 256 macro pins inside ``rl_ram_1r1w`` is an example, and it can show
-several nanoseconds of delay on a single stage. The script prints the largest
-fanout on every worst path, so that such a path can be told apart from a deep
-one. Placement buffers these nets.
+fans out over every macro column of an ``rl_ram_1r1w`` is an example. The
+script prints the largest fanout on every worst path, so that such a path can
+be told apart from a deep one. Placement buffers these nets. The fill storage
+of the L2 MSHR file avoids them by design: every beat writes a whole row of
+one column under that column's write enable, with no mask.
 
 Cell and macro counts come from the Yosys statistics (``synth_stat.txt``). The
 script adds up each unit's submodules and checks the sum against the Yosys
@@ -197,10 +201,10 @@ also reads as an instance tree.
 
 The script fails when a report is missing, a section cannot be read, a line
 of the failing-endpoint list cannot be parsed, or the worst slack is negative
-while no failing endpoint is listed. ``make synth`` passes ``--expect`` so
-that it also fails if no kept instance is left of a tile, the crossbar, a
-bank, a port multiplexer or the register block. A negative slack is printed but does not
-fail the run.
+while no failing endpoint is listed. For the whole top ``make synth`` passes
+``--expect``, so that the script also fails if no kept instance is left of a
+tile, the crossbar, a bank, a port multiplexer or the register block. A
+negative slack is printed but does not fail the run.
 
 Layout
 ------
@@ -240,67 +244,66 @@ path to a timed input (see Constraints), and ``POST_FINAL_REPORT_TCL`` adds
 ``syn/pnr_figures.tcl`` to the final report step.
 
 Some blocks need a floorplan of their own, which ``syn/config.mk`` sets by
-``DESIGN_NAME``.
+``DESIGN_NAME``. Each of them has a die of a fixed size (``DIE_AREA``) with
+the core 1 µm inside it (``CORE_AREA``) instead of ``CORE_UTILIZATION``.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
-     - Setting
+     - Die (µm)
+     - Macros
      - Reason
    * - ``rl_l2_pipe_front``
-     - Die 100 x 100 µm, core 1 µm inside it (``DIE_AREA``, ``CORE_AREA``)
-       instead of ``CORE_UTILIZATION``
-     - 3,865 ports for 278 µm² of cells. At 40 % the die has a perimeter of
-       113 µm, and the pin placer needs 371 µm at its spacing of two tracks.
+     - 100 x 100
+     - None
+     - The 3,865 port bits need 371 µm of die edge at the pin placer's spacing of
+       two tracks, far more than the perimeter of a die at 40 % utilization
    * - ``rl_scope``
-     - Die 110 x 110 µm, core 1 µm inside it, and the ten macros of the
-       parking table placed by ``syn/rl_scope_macros.tcl``
+     - 110 x 110
+     - The ten of the parking table, placed by ``syn/rl_scope_macros.tcl``
        (``MACRO_PLACEMENT_TCL``)
      - Global routing failed at 40 % with the macros of the automatic
        placement (see Layout runs)
    * - ``rl_l2_pipe_stage``
-     - Die 110 x 110 µm, core 1 µm inside it, and the eleven tag array macros
-       placed by ``syn/rl_l2_pipe_stage_macros.tcl`` (``MACRO_PLACEMENT_TCL``)
-     - 3,735 ports for 1,110 µm² of cells and 2,575 µm² of macros. At 40 %
-       the automatic macro placement put the macros in two rows 3 µm from the
-       top and bottom edges, and global routing did not clear its overflow.
+     - 110 x 110
+     - The eleven of the tag array, placed by
+       ``syn/rl_l2_pipe_stage_macros.tcl``
+     - 3,735 port bits. At 40 % the automatic placement put the macros in two
+       rows 3 µm from the top and bottom edges, and global routing did not
+       clear its overflow (see Layout runs)
    * - ``rl_l1_data``
-     - Die 130 x 210 µm, core 1 µm inside it, and the four data macros placed
-       by ``syn/rl_l1_data_macros.tcl`` (``MACRO_PLACEMENT_TCL``)
+     - 130 x 210
+     - The four of the data array, placed by ``syn/rl_l1_data_macros.tcl``
      - Global routing failed at 40 % with the macros of the automatic
-       placement, with a total overflow of 7,415, most of it on M6
+       placement (see Layout runs)
 
-The macros of ``rl_scope`` are fakeregfile_64x64, 8.36 µm wide and 28 µm
-tall, with all 210 pins on one long edge (left in R0, right in MY). The
-script places them as five back-to-back pairs, an R0 macro with an MY macro
-on its right, so that both pin edges of a pair face outwards. Three pairs
-stand with their lower edge at 14 µm (left edges at 14, 47 and 80 µm) and two
-at 66 µm (30 and 63 µm). Every pin edge then faces at least 12 µm of core,
-and every macro stands at least 12 µm inside the core's edge, so no port sits
-over a macro. Neighboring columns of the parking table go into one pair. The
-script fails if the block has other than ten macros.
+The three scripts place macros as back-to-back pairs, one as placed (R0) and
+one mirrored (MY) on its right, so that both pin edges of a pair face outwards
+into a channel of standard cells. A fakeregfile_64x64 is 8.36 x 28 µm with its
+208 signal pins on its left edge in R0, and a fakeram7_256x256 is 33.25 x
+84 µm with its 523 signal pins on its left edge. In all three blocks every pin
+edge faces at least 12 µm of standard cells and every macro stands at least
+12 µm inside the core's edge, so no port sits over a macro. Each script fails
+if the block has another number of macros than it places.
 
-The script for ``rl_l2_pipe_stage`` finds the macros by their instance names
-(``u_tags/g_macro.g_row[0].g_col[N].u_macro``) and places them in column
-order. A fakeregfile_64x64 is 8.36 x 28 µm with every pin on its left edge, so
-the columns go in back-to-back pairs, one as placed (R0) and one mirrored
-(MY), with their pins facing outward. Three pairs sit in a row from 14 µm up,
-and two pairs and the last column in a row from 68 µm up. In both rows the
-slots start at 14, 47 and 80 µm. No macro comes within 13 µm of a die edge, and
-every pin edge faces at least 12 µm of standard cells.
-
-The data macros of ``rl_l1_data`` are fakeram7_256x256, 33.25 x 84 µm, with
-about 800 pins on their left edge. ``syn/rl_l1_data_macros.tcl`` places them
-as two back-to-back pairs stacked in one column, from 15 µm and 111 µm up,
-with the left edge of each pair at 31 µm, so that each pin edge faces a
-channel of about 30 µm of core and no macro sits under a port edge.
+* ``rl_scope`` has five pairs, three with their lower edge at 14 µm (left
+  edges at 14, 47 and 80 µm) and two at 66 µm (30 and 63 µm). Neighboring
+  columns of the parking table go into one pair.
+* ``rl_l2_pipe_stage`` finds its macros by instance name
+  (``u_tags/g_macro.g_row[0].g_col[N].u_macro``) and places them in column
+  order, three pairs in a row from 14 µm up and two pairs and the last column
+  in a row from 68 µm up. In both rows the slots start at 14, 47 and 80 µm.
+  The last column has no partner and keeps its pins to the left.
+* ``rl_l1_data`` has two pairs stacked in one column, from 15 µm and 111 µm
+  up, with the left edge of each pair at 31 µm, so that each pin edge faces a
+  channel of about 30 µm.
 
 Layout sizes
 ~~~~~~~~~~~~
 
-A full tile is 145,560 cells after synthesis and a full bank 217,479, while
-routing about 60,000 ASAP7 cells already takes about 18 GB on a 24 GiB machine.
+A full tile and a full bank (see Units alone) are several times the size of
+the largest block laid out on a 24 GiB machine (see Layout runs).
 ``make pnr`` therefore builds every block with ``RL_LAYOUT`` defined, which
 selects the layout size set of ``rl_pkg``. A size set changes counts only, and
 every width and index derived from a count follows it. Every structure,
@@ -373,13 +376,12 @@ Some counts follow from the macros and the rules of the pipeline.
 * A bank sends a response only with credits for two beats, so
   ``XRSP_DEPTH`` is at least 2.
 * The layout set keeps the 4 payload entries of the bank's input, because
-  one atomic a cycle to one address needs all four. With two the bank
-  managed 0.5 atomics a cycle in the bank suite.
+  one atomic a cycle to one address needs all four.
 * Streaming misses from a 200-cycle memory needs about 23 lines in flight
   per bank, so 16 MSHRs cannot keep a DRAM port 85 % busy. The bank suite's
-  streaming test (``test_stream``) is expected to fail at the layout sizes,
-  where it measured 9.4 lines in flight and 33 % busy.
-* The tile's response line buffer keeps 4 lines in every set. P1 and P2
+  streaming test (``test_stream``) is marked as expected to fail at the
+  layout sizes.
+* The tile's response line buffer keeps 4 lines in every size set. P1 and P2
   reserve their lines before they push, so a hit a cycle needs room for the
   line being drained and the two behind it, and the room check is strict.
 
@@ -388,67 +390,27 @@ shallower than one macro, for example the 16-row tag array of the bank or the
 16-row parking register file of a tile with 8 warps.
 
 The two layout-size suites are the product's tile and bank suites built with
-``RL_LAYOUT`` (``--size`` of the unit runner). The tests read the counts of the
-set they were built with from ``rl_pkg`` through ``dv/unit/sizes.py``, so no
-count is repeated in Python. Where a test names more warps than the build has,
-a warp folds into the warps there are and its tag moves on, so keys stay
-distinct. A test that parks releases folds its other warps around the parked
-ones, so they stay apart as in the product. The tile's random test queues its 3,000 requests in batches
-that leave every queued request a warp and tag of its own. The bank's set
-numbers fold into its sets in the same way. The merge and MSHR-file tests take
-their sizes from the counts, and the bank's dirty-eviction test loads more
-lines of the set until every dirty line has been written back, because with
-two write-back entries a clean line can leave first. At the product's sizes
-every test does what it did before.
+``RL_LAYOUT`` (``--size`` of the unit runner). The tests read the counts of
+their build from ``rl_pkg`` through ``dv/unit/sizes.py``, so no count is
+repeated in Python, and fold warps, tags and set numbers into those the build
+has, so that keys stay distinct.
 
-Synthesized at the layout sizes (``make synth SYN_DESIGN=<unit>
-SYN_SIZE=RL_LAYOUT``), the tile and the bank are still well above 50,000
-cells, because most of their cells sit in structures whose size does not
-depend on any count.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Macros
-     - Worst setup slack (ps)
-     - Cells in structures without a count
-   * - ``rl_l1``
-     - 86,068
-     - 16
-     - +797.7
-     - 65,138: request checker, P0 to P2, fill stage, response line buffer,
-       crossbar request queue
-   * - ``rl_l2_bank``
-     - 147,980
-     - 24
-     - +745.8
-     - 58,091: P0 to P5 stages with the data stage and atomic ALU, input FIFO
-
-In the tile, counts reach only the MSHR file (7,536 cells) and the scope
-engine (12,600). In the bank they reach the MSHR file with its entry table,
-read side, fill storage and write-back buffer (33,892), the replay queue
-(8,099) and the write-through unit (16,300). The input's four payload lines
-(31,087 cells) stay at the product's count. Even with every count at its
-``RL_FORMAL`` value the tile would stay above 70,000 cells and the bank above
-90,000. The tile's figures are from the tile with the clear pass of parked
-releases, and the bank's are from the synthesis step of the first layout run
-of the whole bank, with the settings of ``make pnr``.
+``make synth SYN_DESIGN=<unit> SYN_SIZE=RL_LAYOUT`` synthesizes a unit at the
+layout sizes. Both units stay large even there, because many of their cells
+sit in structures whose size depends on no count. In the tile these are the
+request checker, P0 to P2, the fill stage and the response line buffer. In
+the bank they are the pipeline stages with the data stage and the atomic ALU,
+the input FIFO and the four payload lines.
 
 Blocks
 ~~~~~~
 
-Even at these sizes a tile is about 86,000 cells after synthesis and a bank
-about 148,000, and about 30,000 cells route in an hour. A layout of the
-whole bank at these sizes was tried first and had reached global placement
-after 25 minutes when it was stopped. ``make pnr`` therefore lays out the kept
-modules of each unit as blocks of their own, none above 40,000 cells. A block
-is the module as the unit instantiates it. Every block here takes its
+``make pnr`` lays out the kept modules of each unit as blocks of their own. A
+block is the module as the unit instantiates it. Every block takes its
 parameters from ``rl_pkg`` or has the defaults that its unit passes, so the
-flow needs no parameter of its own. The cell counts below are those of each
-block inside its unit, from the synthesis of the unit at the layout sizes
-above. The bank's blocks are those of bank 0.
+flow needs no parameter of its own. The bank's blocks are those of bank 0.
+The macros below are those at the layout sizes, and each block's cells after
+synthesis are given with its layout under Layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -456,103 +418,80 @@ above. The bank's blocks are those of bank 0.
    * - Unit
      - Block
      - Contents
-     - Cells in the unit
      - Macros
    * - Bank
      - ``rl_l2_wt``
      - Write-through unit with its line queue
-     - 16,300
      - 0
    * - 
      - ``rl_l2_mshr``
      - MSHR entry table, read side, fill storage, write-back buffer
-     - 33,892
-     - 2
+     - 8
    * - 
      - ``rl_l2_pipe_front``
      - Response credits, P0 choice, P1 tag compare
-     - 2,559
      - 0
    * - 
      - ``rl_l2_pipe_decide``
      - P2 decision (no registers)
-     - 10,198
      - 0
    * - 
      - ``rl_l2_pipe_replay``
      - Replay queue
-     - 8,099
      - 0
    * - 
      - ``rl_l2_pipe_input``
      - Input FIFO and payload buffer
-     - 36,871
      - 0
    * - 
      - ``rl_l2_pipe_data``
      - Data stage with the atomic ALU, data and byte-valid arrays
-     - 33,973
      - 5
    * - 
      - ``rl_l2_pipe_stage``
      - Initialization walk, P1 to P6 registers with the P2 copies, pseudo-LRU
        bits, tag array, window kind, generation and installed flag of every
        MSHR
-     - not yet synthesized
      - 11
    * - Tile
      - ``rl_l1_check``
-     - Request checker
-     - 11,529
+     - Request checker with its fence register
      - 0
    * - 
      - ``rl_scope``
      - Scope engine with its order and parking tables
-     - 12,600
      - 10
    * - 
      - ``rl_l1_lookup``
      - P0 to P2 with the tag array
-     - 15,832
      - 2
    * - 
      - ``rl_l1_mshr``
      - MSHR file
-     - 7,536
      - 0
    * - 
      - ``rl_l1_fill``
      - Fill stage
-     - 7,891
      - 0
    * - 
      - ``rl_l1_rsp``
      - Response line buffer and CU response register
-     - 24,082
      - 0
    * - 
      - ``rl_l1_xreq``
      - Crossbar request build and queue, pipeline view for the scope engine
-     - not yet synthesized
      - 0
    * - 
      - ``rl_l1_data``
      - Data array
-     - not yet synthesized
      - 4
 
 Every cell of the two units sits in a block. ``rl_l2_pipe``, ``rl_l2_bank``,
-``rl_l1_core`` and ``rl_l1`` hold only instances and their connections, and
-the logic that used to sit in them has modules of their own:
-``rl_l2_pipe_stage`` has the stage registers and the tag array of the bank's
-pipeline together with the bank's window busy, ``rl_l1_xreq`` the tile's
-crossbar request queue, whose ``rl_fifo`` takes its width and depth from
-``rl_pkg`` there, and ``rl_l1_data`` the tile's data array. We cut these seams
-in the RTL rather than use the flow's ``BLOCKS`` mechanism, which lays out a
-parent with its children's abstracts, because every block can then be laid out
-in parallel with the others by the existing ``make pnr`` (one ``make pnr
-PNR_DESIGN=<block>`` each) and no block has to wait for the others' abstracts.
-The cells of the new blocks are left for the next synthesis of the units.
+``rl_l1_core`` and ``rl_l1`` hold only instances and their connections. We cut
+these seams in the RTL rather than use the flow's ``BLOCKS`` mechanism, which
+lays out a parent with its children's abstracts, because every block can then
+be laid out by a ``make pnr PNR_DESIGN=<block>`` of its own, at the same time
+as the others, and no block has to wait for the others' abstracts.
 ``rl_l1_data`` holds little logic besides its four macros, so a synthesis of
 the whole tile may flatten it into ``rl_l1_core``.
 
@@ -581,9 +520,9 @@ that and the routed latency, and writes the latency it used and the worst
 hold slack at each corner as extra lines. The flow's images after the script
 still read the timing, so it then puts the clock tree step's input delays back
 and checks that the hold slack is again the one it wrote first.
-The lines of ``rl_l2_pipe_front`` are an example. Its inputs were given
-26.0 ps after the clock tree and its routed tree has 33.0 ps at the least, so
-the re-timed hold is the flow's own.
+The last lines of the file from ``make pnr PNR_DESIGN=rl_l2_pipe_front`` are
+an example. Its inputs were given 26.0 ps after the clock tree and its routed
+tree has 33.0 ps at the least, so the re-timed hold is the flow's own.
 
 .. code-block:: text
 
@@ -594,12 +533,12 @@ the re-timed hold is the flow's own.
    retimed_corner WC hold 119.8
    retimed_corner BC hold 43.3
 
-``syn/pnr_report.py`` then reads that file, the router's
-violation report ``5_route_drc.rpt``, the router's final violation count in
-its log and the flow's ``6_finish.rpt``, which gives the worst setup slack and
-the worst min-delay path over both corners. It checks that the two violation
-counts agree, that the worst setup and hold slack over the corners are the
-flow's own and that the re-timed latency is the smaller of the one in
+``syn/pnr_report.py`` then reads that file, ``4_rl_io_latency.rpt``, the
+router's violation report ``5_route_drc.rpt``, the router's final violation
+count in its log and the flow's ``6_finish.rpt``, which gives the worst setup
+slack and the worst min-delay path over both corners. It checks that the two
+violation counts agree, that the worst setup and hold slack over the corners
+are the flow's own and that the re-timed latency is the smaller of the one in
 ``4_rl_io_latency.rpt`` and the routed one, and prints a table. It fails on a
 missing report, a missing figure or an unparsed line, and also when a net has
 no wires, the router left a violation, or a corner has negative setup or hold
