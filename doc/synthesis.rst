@@ -992,31 +992,11 @@ them is short, so neither is a deep path. The MSHR file has been changed since (
 Units alone
 ~~~~~~~~~~~
 
-These figures are from ``make synth SYN_DESIGN=<unit>`` at the slow corner
-before placement. Every unit is synthesized alone, with its ports constrained
-as if they were the ports of the top. The ``rl_l1`` row is the tile after the
-changes below, and the ``rl_l2_bank`` row is the bank with the MSHR file
-split as described under Where the bank's cells go. The ``rl_xbar``,
-``rl_mem_mux`` and ``rl_l2_atom`` rows were measured on the current sources
-with ``make synth SYN_DESIGN=rl_xbar``, ``make synth SYN_DESIGN=rl_mem_mux``
-and ``make synth SYN_DESIGN=rl_l2_atom``. Cells, macros and slack match the
-runs on earlier sources at the precision those were given, and none of the
-three has a failing endpoint.
-
-The ``rl_l2_bank`` row was measured on the current sources. The ``rl_l1`` row
-was measured on the current sources too, after the fence register of the
-request checker and the express pick of the scope engine, in 14 min 46 s on a
-loaded machine, and has no failing endpoint. Just before those changes, with
-the pipeline seams, the tile and the bank were run one after the other with
-``SYN_CORES=2`` on a shared 8-core machine, and neither had a failing
-endpoint. The tile took 5 min 58 s (147,932 cells, +629.0 ps) and the bank
-7 min 9 s. The largest process of each run was OpenROAD reading the netlist after
-Yosys, at 0.64 GiB for the tile and 0.82 GiB for the bank (Yosys itself
-peaked at 0.35 and 0.56 GiB). Synthesis keeps neither ``rl_l1_data`` nor
-``rl_l1_xreq`` as a module of its own, only the latter's queue, and
-``rl_l2_pipe_stage`` is 11,901 cells with 11 macros. On the sources just
-before those three modules were split out, the same runs gave the tile
-147,492 cells with +654.0 ps and the bank 219,015 cells with +609.3 ps.
+Each row below is ``make synth SYN_DESIGN=<unit>`` at the slow corner before
+placement, with the unit's ports constrained as if they were the ports of the
+top. Like every synthesis figure here, the slack covers setup at register and
+macro data pins and at the output ports. Hold is timed only in layout. No
+unit has a failing endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -1028,407 +1008,78 @@ before those three modules were split out, the same runs gave the tile
    * - ``rl_l1``
      - 156,518
      - 28
-     - 639.2
+     - +639.2
    * - ``rl_xbar``
      - 520,146
      - 0
-     - 1506.9
+     - +1,506.9
    * - ``rl_l2_bank``
      - 219,376
      - 39
-     - 531.1
+     - +531.1
    * - ``rl_mem_mux``
      - 3,260
      - 0
-     - 1032.1
+     - +1,032.1
    * - ``rl_l2_atom``
      - 9,112
      - 0
-     - 514.0
+     - +514.0
 
 In the crossbar the worst path runs from a bank's response room
 (``i_bank_rsp_room``) through 17 cells into the count of a request queue in
 ``u_req_bank``. In the port multiplexer it runs from ``i_aw_valid`` through 5
 cells to ``o_aw_ready``. In the atomic ALU it runs from ``i_forward`` through
-the FP32 adder into the result register, with 35 cells, and the loop from
-that register back to itself has +1,453.5 ps (see *Atomic ALU*). All three
-worst paths start at an input with the 30 % input delay.
+the FP32 adder into the result register, with 35 cells. All three worst paths
+start at an input with the 30 % input delay. The atomic ALU's loop from the
+result register back to itself has +1,453.5 ps. ``syn/report.py`` does not
+report that loop, so it was read with OpenSTA by hand from the netlist and SDC
+of the same run (see Atomic ALU, Timing).
 
 In the tile the worst path runs from a register of the request checker
 through 40 cells into the scope engine's acknowledgment counters. In the bank
 it starts at ``i_gen`` and runs through the P2 decision into the state of an
 entry in the MSHR table, with 38 cells.
 
-L2 bank
-~~~~~~~
+Where the cells go
+------------------
 
-The split below is from an earlier run of ``make synth SYN_DESIGN=rl_l2_bank``,
-before the MSHR file was split into its entry table, read side and fill
-storage, which gave the bank 217,479 cells and +550.7 ps. Like every figure
-here it is taken before placement and covers setup checks at register and
-macro data pins and at the output ports. Hold was not checked. The report
-splits it by unit as follows.
+The kept-module table of ``make synth SYN_DESIGN=rl_l1`` and ``make synth
+SYN_DESIGN=rl_l2_bank`` splits each unit by module (see Reading the reports).
+In both units much of the logic is line and beat data held in flops, with its
+write and read multiplexers. We keep these arrays in flops for the reasons
+below.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Macros
-     - Worst setup slack (ps)
-   * - ``u_pipe``
-     - 136,557
-     - 31
-     - 550.7
-   * - ``u_mshr``
-     - 60,869
-     - 8
-     - 555.2
-   * - ``u_wt``
-     - 20,052
-     - 0
-     - 1926.2
-   * - Output ports
-     -
-     -
-     - 1757.7
-
-No endpoint fails, and the total negative slack is zero. ``synth_check.txt``
-reports no problem, and the Yosys logs no longer warn about an undriven wire
-in ``rl_l2_mshr``.
-
-An earlier MSHR file failed 384 endpoints in this run (worst -3335.6 ps), and
-2,176 in the whole top. Fill storage was one 512-bit RAM written under a mask
-that was uniform over each 256-bit sector. The beat's sector, looked up
-through the 32 MSHRs, drove that mask over 512 macro pins and the error bit of
-every MSHR, on nets with a fanout of about 260 that Yosys does not buffer. The
-MSHR file now keeps one 256-bit RAM per sector column with an all-ones mask,
-so the beat's sector only selects which of the two write enables is asserted.
-It decodes the beat's MSHR once into a one-hot vector, and each MSHR updates
-its own state from its own beat sector. No cycle was added on the R path.
-
-We took the R paths from the same netlist with OpenSTA, by hand outside
-``make synth``. They start at ``i_r_valid`` with the 30 % input delay, so in
-the top, where ``i_r`` comes from the R register of the DRAM port multiplexer,
-they have more room.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Endpoint
-     - Worst setup slack (ps)
-     - Largest fanout on the path
-   * - Fill storage ``wen_in`` (8 pins)
-     - 1500.1
-     - 10
-   * - Fill storage ``waddr_in``
-     - 1420.0
-     - 10
-   * - Fill storage ``wdata_in``
-     - 1854.6
-     - 10
-   * - MSHR state
-     - 1479.4
-     - 17
-
-The worst path of the bank starts at ``i_gen`` and runs through the
-generation checks and the P2 decision into a replay entry. It has 35 cells, a
-largest fanout of 10 and 550.7 ps of slack. The worst path into the MSHR state
-is the same kind, with 34 cells and 555.2 ps. The worst path between
-registers starts at the P2 line address, goes through the lookup of the 32
-MSHRs and the decision, and ends at a replay entry. It has 45 cells and
-903.1 ps of slack. These margins are before wiring, and they are what
-placement has to keep.
-
-Where the tile's cells go
--------------------------
-
-The table below splits ``rl_l1`` into its kept modules, from
-``make synth SYN_DESIGN=rl_l1``. Cells and flops of a module are its own and
-exclude the kept modules listed under it, and the RAM wrappers are gathered in
-one row. The first figures are from the tile as it was before the two changes
-described below, the second from the tile with them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - What dominates it
-     - Cells
-     - Flops
-     - Share
-   * - ``rl_l1_check``
-     - Three-beat request queue of whole 64 B beats
-     - 11,322
-     - 2,013
-     - 7.8 %
-   * - ``rl_scope``
-     - Per-warp acknowledgment counters (48 x 2 x 8 b), fence and acquire
-       tables, release time stamps (48 x 17 b)
-     - 22,178
-     - 2,941
-     - 15.2 %
-   * - ``rl_scope_order``
-     - Per-warp, per-bank load positions and their copies (2 x 48 x 4 x 6 b),
-       each compared with its bank's grant every cycle
-     - 22,640 / 22,838
-     - 3,046
-     - 15.7 %
-   * - ``rl_scope_park``
-     - Line addresses of the 48 parking slots for the conflict check
-     - 11,102
-     - 1,737
-     - 7.6 %
-   * - ``rl_l1_core``
-     - Sector valid bits (1,024), P1 request register with its beat, park
-       register, pseudo-LRU
-     - 21,499 / 16,110
-     - 2,683 / 2,105
-     - 11.1 %
-   * - ``rl_fifo`` (crossbar request queue of ``rl_l1_core``)
-     - Four whole request beats
-     - 13,452
-     - 2,617
-     - 9.2 %
-   * - ``rl_l1_mshr``
-     - Line addresses and their compare for 32 entries, merge lists
-     - 40,540 / 14,550
-     - 6,537 / 1,929
-     - 10.0 %
-   * - ``rl_l1_fill``
-     - Response register and the one-line holding buffer
-     - 8,550
-     - 1,578
-     - 5.9 %
-   * - ``rl_l1_rsp``
-     - Line buffer of four 128 B lines and the CU response register
-     - 24,082
-     - 4,730
-     - 16.5 %
-   * - RAM wrappers
-     - Data (4 fakeram7_256x256), tags (2 fakeregfile_64x64), parked beats
-       (20 fakeregfile_64x64), merge lists (2 fakeregfile_64x64, new)
-     - 1,373 / 1,376
-     - 1
-     - 0.9 %
-   * - ``rl_l1``
-     -
-     - 176,738 / 145,560
-     - 27,883 / 22,697
-     - 100 %
-
-Shares are of the tile after the changes. The macro count went from 26 to 28,
-and the worst setup slack from +634.5 ps to +610.6 ps, both times on the same
-path from the request checker into the scope engine's time stamps. The
-source of ``rl_scope_order`` did not change, yet it came out 198 cells larger
-in the second run.
-
-Two structures were changed, and neither costs throughput.
-
-* The merge lists (32 entries x 8 slots x 18 b, 4,608 bits) were flops with a
-  256-way read multiplexer, and they made ``rl_l1_mshr`` the largest module of
-  the tile. They now sit in an ``rl_ram_1r1w`` of 64 rows of four slots, which
-  maps to two fakeregfile_64x64 macros. A merge or allocation writes one slot
-  through the write mask. The sequencer reads the row of the replay it will
-  offer in the next cycle, using the next value of its entry and slot, so a
-  replay still leaves one a cycle. An entry that replays has nothing pending,
-  so it takes no merge, and no write ever meets the row being read (checked by
-  an assertion). This took 26,000 cells and 4,600 flops out of the tile.
-* Only workgroup loads ever wait in ``rl_l1_core``'s park register, so it now
-  keeps the request header instead of a whole beat, and the P0 multiplexer
-  selects only the header. This took 5,400 cells and 580 flops out.
-
-A layout of one tile has to fit a 24 GiB machine, and routing about 60,000
-ASAP7 cells takes about 18 GB. At 145,560 cells before placement, which adds
-buffers, the tile is still about 2.4 times that size. About 85,000 cells would
-have to go, or the tile would have to be laid out as blocks of its own. Even then the largest
-kept module with its children, ``rl_l1_core`` at about 77,000 cells, is above
-the limit. About half of the tile's flops (roughly 10,800) hold 64 B beat data:
-the line buffer and response register of ``rl_l1_rsp``, the crossbar request
-queue, the checker's queue, the P1 request register and the fill stage. These
-arrays hold 3 to 6 entries and at most 4,096 bits each, so the RAM wrappers
-keep them in flops, and in a 64-row fakeregfile they would leave almost every
-row empty. Moving them out of flops needs a shallow register-file macro or a
-pipeline that keeps beat data in fewer places. The scope engine's per-warp
-tables (about 7,700 flops in ``rl_scope``, ``rl_scope_order`` and
-``rl_scope_park``) are the other large block, and they are read and compared
-across all 48 warps every cycle, so a register file alone does not hold them.
-
-Where the bank's cells go
--------------------------
-
-The table below splits ``rl_l2_bank`` into its kept modules, from
-``make synth SYN_DESIGN=rl_l2_bank`` on the MSHR file split into its entry
-table, read side and fill storage. As for the tile, a module's cells and flops
-are its own and exclude the kept modules listed under it, and the RAM wrappers
-are gathered in one row. Shares are of the whole bank. ``rl_l2_atom`` is not
-kept, so the atomic unit's operand and result registers and its result
-multiplexer are counted in the data stage, and the atomic ALU row holds only
-the adders and the integer unit. ``rl_l2_mshr`` is not kept either, and its
-error event registers are the only logic of the bank's own row.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Module
-     - What dominates it
-     - Cells
-     - Flops
-     - Share
-   * - Pipeline front
-     - ``rl_l2_pipe_input``
-     - Payload buffer of four lines with their byte masks (4,608 flops), and
-       its line-wide read multiplexers for P3 and P4
-     - 31,833
-     - 4,615
-     - 14.5 %
-   * -
-     - ``rl_fifo`` (input queue)
-     - Two crossbar beats
-     - 5,804
-     - 1,305
-     - 2.7 %
-   * -
-     - ``rl_l2_pipe_front``
-     - Response credits, P0 choice and slot reservations, P1 tag compare
-     - 2,480
-     - 20
-     - 1.1 %
-   * - Stage registers
-     - ``rl_l2_pipe``
-     - Pseudo-LRU bits of 64 sets (960 flops), P2 copy of the tag row (672),
-       pass registers
-     - 11,343
-     - 2,967
-     - 5.2 %
-   * - Decision
-     - ``rl_l2_pipe_decide``
-     - Hazard checks against P3 to P6, way choice
-     - 9,722
-     - 0
-     - 4.4 %
-   * - Replay queue
-     - ``rl_l2_pipe_replay``
-     - 48 entries of line address (1,584 flops), other request fields (2,112)
-       and wait state (1,104), with the line compares and the release pick
-     - 33,655
-     - 4,826
-     - 15.4 %
-   * - Data stage
-     - ``rl_l2_pipe_data``
-     - P5 write data (1,024 flops), response register and held beat (1,053),
-       byte merge of store and fill data
-     - 25,735
-     - 2,590
-     - 11.8 %
-   * - Atomic ALU
-     - ``rl_l2_atom_fadd`` (three) and ``rl_l2_atom_int``
-     - FP32 and FP16 adders, integer add, min, max and logic
-     - 8,438
-     - 0
-     - 3.9 %
-   * - MSHR file
-     - ``rl_l2_mshr_table``
-     - Line address, way, window bit and generation of 32 MSHRs (1,344
-       flops), burst and fill state (736), lookup compares
-     - 13,715
-     - 2,080
-     - 6.3 %
-   * -
-     - ``rl_l2_mshr_read``
-     - Host R queue of two beats (528 flops), AR registers
-     - 6,026
-     - 621
-     - 2.8 %
-   * -
-     - ``rl_l2_mshr_fill``
-     - Fill output register (1,074 flops) and the held half line (512)
-     - 8,162
-     - 1,604
-     - 3.7 %
-   * -
-     - ``rl_arb_rr_age`` (three)
-     - Waiting ages of 32 requesters each (192 flops each)
-     - 7,477
-     - 591
-     - 3.4 %
-   * -
-     - ``rl_l2_bank`` (with ``rl_l2_mshr``)
-     - Error event registers
-     - 499
-     - 103
-     - 0.2 %
-   * - Write-back buffer
-     - ``rl_l2_wb``
-     - Four victim lines with strobes (4,608 flops), W register
-     - 25,139
-     - 5,147
-     - 11.5 %
-   * - Write-through unit
-     - ``rl_l2_wt``
-     - Response fields of eight entries (760 flops), line addresses, W
-       register
-     - 9,784
-     - 1,445
-     - 4.5 %
-   * -
-     - ``rl_fifo`` (line queue)
-     - Two lines with strobes (2,304 flops)
-     - 10,264
-     - 2,309
-     - 4.7 %
-   * - RAM wrappers
-     - ``rl_ram_sp``, ``rl_ram_1r1w``
-     - Data (16 fakeram7_256x256), byte valid (4 fakeram_256x128), tags (11
-       fakeregfile_64x64), fill storage (8 fakeregfile_64x64)
-     - 8,939
-     - 10
-     - 4.1 %
-   * - Bank
-     - ``rl_l2_bank``
-     -
-     - 219,015
-     - 30,233
-     - 100 %
-
-By part, the MSHR file with its fill storage takes 35,887 cells (16.4 %), and
-the pipeline front with its input queue 40,117 (18.3 %). The bank has 39
-macros and a worst setup slack of +609.3 ps, with no failing endpoint. The
-same run on the bank before the split gave 219,492 cells, the same 30,233
-flops and 39 macros, and +589.7 ps. Both are ``make synth
-SYN_DESIGN=rl_l2_bank`` and later than the run in the L2 bank section above.
-
-No single structure dominates. The largest module, the replay queue, has
-15 % of the cells. What the large modules share is line and beat data held in
-flops. About 17,800 of the 30,233 flops hold it: the payload buffer, the
-write-back buffer, the write-through line queue, the input queue, the MSHR
-fill output with its held half and host R queue, and the data stage's write
-data and response registers. We changed none of them, for these reasons.
-
-* The payload buffer and the write-back buffer each hold four lines of
-  1,152 bits. They are above the 4,096 bits at which ``rl_ram_1r1w`` uses
-  macros, but a fakeregfile_64x64 is 64 rows deep. P4 reads a whole payload
-  line in one cycle, and a victim arrives as a whole line in one cycle, so
-  each buffer would be one row per entry over 18 macros with 4 of their 64
-  rows in use. At 229.3 µm² a macro that is 4,128 µm² for each buffer, while
-  ``rl_l2_pipe_input`` and ``rl_l2_wb`` take 3,987 µm² and 3,676 µm² with all
-  their logic. The bank would go from 39 to 75 macros, each with its halo.
-  The payload buffer is also read at P3 for atomic operands, so it would need
-  a second read port beside the RAM. This is the same trade as for the
-  tile's beat queues, and we kept the flops.
-* The write-through line queue and the MSHR's fill output and held half are
-  one or two lines deep, below the wrappers' limit. Reading a fill in one
-  cycle instead of two halves, which would drop the held half, needs fill
-  storage of one RAM per sector with one row per MSHR. That is 16 macros with
-  half their rows unused instead of 8 full ones.
-* The replay queue's 48 entries would fit a 64-row register file, but its
-  line addresses, operations, sectors, sources and wait state are read for
-  every entry every cycle, for the P1 line lookup, the chains, the release
-  choice and following atomics. The fields read only for the entry released
-  (ID, atomic operation, scope, semantics, payload index and served
-  generation) come to 1,728 bits, which the wrapper keeps in flops. The
-  pseudo-LRU bits (960) are below the limit for the same reason.
+* The tile's beat storage is the request checker's three-beat queue, the
+  crossbar request queue, the P1 request register, the fill stage's response
+  register and holding buffer, and the response line buffer of four 128 B
+  lines with the CU response register. Each holds a few entries, so in a
+  64-row fakeregfile_64x64 it would leave almost every row empty. Moving it
+  out of flops needs a shallow register-file macro or a pipeline that keeps
+  beat data in fewer places.
+* The scope engine's per-warp tables in ``rl_scope``, ``rl_scope_order`` and
+  ``rl_scope_park`` are read and compared across all 48 warps every cycle, so
+  a register file alone does not hold them.
+* The bank's payload buffer and write-back buffer each hold four lines of
+  1,152 bits (data and byte strobes). That is above the 4,096 bits at which
+  ``rl_ram_1r1w`` uses macros, but P4 reads a whole payload line in one
+  cycle, and a victim arrives as a whole line in one cycle. Each buffer would
+  therefore be one row per entry over 18 fakeregfile_64x64 macros (229.3 µm²
+  each in the Liberty file, 4,128 µm² together) with 4 of their 64 rows in
+  use, and the bank would go from 39 to 75 macros, each with its halo. The
+  payload buffer is also read at P3 for atomic operands, so it would need a
+  second read port beside the RAM.
+* The write-through line queue and the MSHR file's fill output and held half
+  line are one or two lines deep. Reading a fill in one cycle instead of two
+  halves, which would drop the held half, needs fill storage of one RAM per
+  sector with one row per MSHR. That is 16 macros with half their rows unused
+  instead of 8 full ones.
+* The replay queue's line addresses, operations, sectors, sources and wait
+  state are read for all 48 entries every cycle, for the P1 line lookup, the
+  chains, the release choice and following atomics. The fields read only for
+  the released entry (ID, atomic operation and size, scope, semantics,
+  payload index and served generation) come to 1,728 bits, which the RAM
+  wrappers keep in flops.
 * The MSHR table's line addresses, ways, window bits and generations are
   compared or gathered over all 32 entries every cycle, for lookups, held
   ways and held generations.
