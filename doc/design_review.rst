@@ -6,8 +6,9 @@ started, by working concrete cases through it: operations that meet on the
 same state, full queues, and errors and resets in mid-operation. Each fault
 below was shown with a failing case, and the plan was fixed before the RTL was
 written. The protocol models found one more fault, and a second reading of
-the plan produced the cases in the last table. The last column names the test
-or run that covers each fix. The model runs are steps of ``make model``, which
+the plan produced the cases in the third table. Four later changes to the
+architecture were reviewed the same way (last section). The last column names
+the test or run that covers each fix. The model runs are steps of ``make model``, which
 runs outside CI.
 
 Findings on the first plan
@@ -223,3 +224,204 @@ model note).
      - While the enable write waits, the banks hold back new window traffic,
        and the write completes when the outstanding transactions finish.
      - ``test_window_disable_under_traffic``
+
+Review of the later changes
+---------------------------
+
+Four changes made after the plan were reviewed against the requirements and
+the design notes as they describe them: the fence register of the request
+checker, the express pick of the scope engine with its budget, the clear pass
+of parked releases, and the split of the L2 MSHR file and of the bank
+pipeline into modules. The text read was the L1 tile note, the scope engine
+note, the interface specification (Where requests meet), the L2 miss
+handling note and the L2 bank pipeline note. The RTL was not read and nothing
+was simulated, so each case below fails as the notes describe the design. In
+the fence cases, t is the cycle in which the fence's last older store
+acknowledgment is on the CU port, a fence picked in cycle x reaches the CU in
+cycle x + 2 unless the slot refuses it, and the target is an answer by t + 4
+(the requirements, Targets).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Bank 0 takes nothing, so the tile's crossbar request queue is full and
+       P1 holds the first beat of warp 7's two-beat store to bank 0, while
+       its second beat waits at the head of the checker's queue. Warp 5's
+       stores went to bank 1 and are acknowledged at t, and its release fence
+       waits in the fence register. The register is never offered between
+       the beats of a store, so the fence reaches the scope engine only when
+       bank 0 takes a beat again. A fence that finds the register held by
+       another warp's fence, which waits for its own load behind the held
+       queue head, waits in the queue in the same way.
+     - target miss
+     - Not fixed. The checker would need to offer a fence between the beats
+       of another warp's store, which the scope engine and the environment
+       of its proof do not allow today, and to offer a queued fence whose
+       warp has nothing queued ahead of it.
+     - No test yet. ``test_target_fence_latency_warps`` sends one-beat
+       stores and holds no bank.
+   * - C2
+     - Warp 6 parks a store-release while its older store waits at a
+       congested bank 0, then sends a release fence. Loads of warps 1 and 2
+       accepted before the fence are still queued. Once warp 6 has nothing
+       queued, the register offers the fence ahead of them, the engine
+       stalls it as a second release of a warp whose slot is full, and an
+       offered fence stays in place until taken. The loads, which queue
+       order would have sent first, wait until warp 6's older store is
+       acknowledged.
+     - performance
+     - Not fixed. The register should not be offered while the engine would
+       stall its fence, which needs the slot state of the fence's warp in
+       the checker.
+     - No test yet.
+   * - C3
+     - A release fence accepted at t, the cycle of its own last
+       acknowledgment, is offered to the engine at t + 1, because the select
+       of the register is itself a register, and is picked at t + 2 through
+       the held acknowledgment (``zero_r``). Rival answers took the slot at
+       t + 1 and t + 2 while a load beat waited, so the slot refuses the
+       answer at t + 3 and the CU sees it at t + 5.
+     - target miss
+     - Not fixed, and stated as five cycles in the interface specification
+       (Where requests meet). The fence would have to reach the engine in
+       the cycle it is accepted, or an express answer would have to pass the
+       refusal.
+     - ``test_target_fence_latency_warps``, a listed known failure. Its eight
+       five-cycle trials are this case (verification note, Memory-ordering
+       tests).
+   * - C4
+     - Warp 7 is picked at t while release fences of warps 8 to 11 are
+       ready, so each of them has seen one answer. Warp 12's counter reaches
+       zero at t + 1, and its express pick would jump over warps 8 to 11.
+       Warp 11 fails the budget (``reach_r`` 13 against 12), so the table
+       takes the round robin, and warp 11 fails again in every later cycle.
+       Warps 8, 9, 10 and 11 answer first, warp 12 is picked at t + 5 and
+       the CU sees it at t + 7. Any ready rival right below the express warp
+       that has seen one answer blocks the jump in the same way.
+     - target miss
+     - Not fixed. The scope engine note says that a refused jump costs a
+       cycle for each answer ahead, and the interface specification calls
+       the wait rare. A budget that counts jumps instead of answers, for
+       example one jump for each ready fence, would let this pick through
+       and bound a wait at 2 x (``N_WARP`` - 1) answers. The fairness proof
+       would have to be redone.
+     - ``test_target_fence_latency_warps`` meets it only through other burst
+       warps, because its rival fences are on warps 24 to 31 and its bursts
+       on warps 0 to 23, where a rival must see at least 17 answers before
+       it blocks a jump. No test puts a ready rival right below the fence's
+       warp. Whether the 12-cycle trial of that test is this case was not
+       traced.
+   * - C5
+     - Warp 9's release fence waits in the table. Warp 5's last
+       acknowledgment is on the port at t and its release fence is accepted
+       at t, so the engine takes it at t + 1 under the held acknowledgment,
+       and warp 9's last acknowledgment is on the port at t + 1. Both are
+       due as the express warp at t + 2, and the register holds one. Fences
+       of warps 2 and 6 become ready at t + 1, when warp 2 is picked. If
+       warp 5 keeps the register, warp 9 is picked after warp 6 at t + 4 and
+       the CU sees it at t + 6, five cycles after its acknowledgment. If
+       warp 9 keeps it, warp 5 is picked at t + 3 and the CU sees it at
+       t + 5. Either way one fence misses with no refusal of the slot.
+     - target miss
+     - Not fixed. The scope engine note does not say which warp the
+       register keeps. The engine would need to keep the second candidate
+       for another cycle, for example as an express bit per warp.
+     - ``test_target_fence_latency_warps`` can meet it, because it sends
+       some fences around their acknowledgments and lets the
+       acknowledgments of two warps leave in neighbouring cycles, but it does
+       not count the case apart. No directed test.
+   * - C6
+     - The slot sent answers at t - 2 and t - 1 while warp 5's last
+       acknowledgment waited, so the acknowledgment takes the port at t and
+       warp 3's answer stays in the register. An error beat of a malformed
+       request is ready from t. At t + 1 warp 3's answer leaves, and because
+       the error beat waits, no fence is picked in that cycle. The error beat
+       takes the slot at t + 2 and warp 5 is picked then. The slot has won
+       at t + 1 and t + 2 while a load beat waited, so it refuses the answer
+       at t + 3, and the CU sees it at t + 5. The timing in the scope engine
+       note counts on a pick at t + 1.
+     - target miss
+     - Not fixed. The turn of the error beat would need to leave the express
+       pick alone, and the bound on the error beat's wait would then need
+       restating.
+     - No test yet. ``test_response_fairness`` runs error beats beside fence
+       answers but does not measure fence latency.
+   * - C7
+     - The L2 miss handling note starts the read-out of a line when the fill
+       output register is empty or being accepted, lets a line start every
+       second cycle, abandons a read-out when P0 has not yet taken the
+       previous fill, and calls a fill accepted (``handed``) when P0 takes
+       it. The bank pipeline note takes the fill at P0 but merges it from
+       ``o_fill`` at P4, and the timing section of the miss handling note
+       also counts up to the accept at P4. Read together, a fill taken by P0
+       in cycle c lets the next line load the output register at c + 2, and
+       the merge at c + 4 writes that line's bytes into the first line.
+     - documentation
+     - Not fixed. The miss handling note would need to say which handshake
+       frees the output register. The RTL was not read to see which one it
+       follows.
+     - No test of its own.
+
+The clear pass of parked releases showed no fault in the cases worked: a
+workgroup or device load-acquire and a device acquire fence of another warp
+against a parked store-release of the same sector, a load of the releasing
+warp to the parked line, a fill that writes the sector in the cycle the pass
+is in P1, a pending fetch of the line with sectors that the release does and
+does not write, a load in the park register accepted before the release, a
+pass that enters P1 between the two beats of another parked access as it
+issues, an acknowledgment with an error for a store the release waits for,
+and a reset with a pass waiting.
+
+In the split of the L2 MSHR file and bank pipeline, the documented
+interfaces keep the ordering and hazard rules of the bank pipeline note in
+every case worked (the four tag records and two LRU records that P2 lays over
+a row read at P0, an allocation or merge seen by the next P2 lookup, a
+request at P2 while the fill of its line is in P3 to P5 or has just been
+installed, a merge in the cycle its waiting burst's AR is taken, a write-back
+entry seen by the lookup from the evicting pass's P5, and a cause recorded at
+P3 against a release in the same or the previous cycle), and the one fault
+found is in the text of the fill hand-over (C7).
+
+A reset in mid-operation gave no failing case in any of the four changes,
+provided that the fence register, its marks and count, the express warp, the
+held acknowledgment, ``reach_r`` and the clear pass are reset with the rest
+of the control state, because reset abandons everything in flight (interface
+specification, Reset). The budgets in the notes were recomputed and agree
+with them: three cycles from acknowledgment to answer for an express pick,
+a jump rule that keeps the answers a ready fence has seen plus the warps
+still ahead of it at or below ``N_WARP`` - 1, a largest ``reach_r`` of 95,
+which fits its 7 bits, about 350 flops for the express pick and 38 for the
+clear pass, the 36-cycle bound of ``test_park_fairness``, and the MSHR hold
+of about 220 cycles with its 23 lines in flight per bank.
+
+The notes are silent on four cases that could fail, and would need to say
+the following.
+
+* The interface specification (CU contract) does not say whether the two
+  beats of a store are consecutive on the CU port. The checker assembles a
+  store at the queue tail, and the fence register waits between the beats of
+  a store, so both assume it. The contract would need to require it, or the
+  L1 tile note would need to say what the checker does with a beat of
+  another request, such as a fence, between them.
+* The L2 miss handling note lists the reports of the read side to the table,
+  but not the cycle in which a host R beat is reported. The table must see
+  it when the beat is written into fill storage, not when the host queue
+  takes it, or a line could be read out with a beat still queued, which the
+  proof of the MSHR file does not check (verification note, What is not
+  proved).
+* The same note cancels a pick of fill storage when a merge lands in that
+  cycle, but its reports go only from fill storage to the table. It would
+  need to say how fill storage learns of the cancel, or that the table drops
+  its read-out request in that cycle.
+* The bank pipeline note keeps an installed flag for every MSHR in
+  ``rl_l2_pipe_stage``, and the table can give an entry released by fill
+  done at P2 in cycle N to a new allocation in cycle N + 1. The note would
+  need to say that the flag is clear by then, so that the new MSHR is not
+  taken for an installed one.
