@@ -117,7 +117,7 @@ unit-%:
 $(patsubst %,unit-%-layout,$(LAYOUT_UNITS)): unit-%-layout:
 	$(PYTHON) dv/unit/$*/run.py --build $(BUILD)/unit/$*-layout --size RL_LAYOUT
 
-# Line and branch coverage of the RTL from the unit and top-level suites, outside CI
+# Line and branch coverage of the RTL from the unit and top-level suites, a CI step
 COVERAGE_JOBS ?= $(JOBS)
 
 .PHONY: coverage
@@ -241,7 +241,7 @@ MUTANT_UNITS ?= common xbar l1 l2 l2_mshr atom csr sys
 mutants:
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --build $(BUILD)/mutants --jobs $(JOBS)
 
-# SymbiYosys proofs of dv/formal, outside CI: a failed, errored, undecided or
+# SymbiYosys proofs of dv/formal, a CI step: a failed, errored, undecided or
 # timed-out proof fails the target
 FORMAL_JOBS ?= $(JOBS)
 # Seconds a proof may take before it counts as undecided. scope_fair took over
