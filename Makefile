@@ -130,9 +130,7 @@ RUMUR        ?= rumur
 MODEL_THREADS ?= 3
 RUMUR_FLAGS  := --deadlock-detection stuttering --threads $(MODEL_THREADS)
 MODEL_CC     ?= gcc
-MODEL_CFLAGS := -mcx16 -pthread
-# The scope model checks in seconds, and gcc needs a minute for its verifier at -O2
-model_opt     = $(if $(filter $(SCOPE_M),$(1)),-O0,-O2)
+MODEL_CFLAGS := -O2 -mcx16 -pthread
 SCOPE_M      := dv/model/rl_scope_protocol.m
 PIPE_M       := dv/model/rl_l2_pipe.m
 
@@ -142,7 +140,7 @@ model_time = /usr/bin/time -q -a -o $(MODEL_DIR)/times.txt -f '$(1)\t$(2)\t%e\t%
 define model_pass
 	sed -e '' $(2) $(3) > $(MODEL_DIR)/$(1).m
 	$(call model_time,$(1),generate) $(RUMUR) $(RUMUR_FLAGS) -o $(MODEL_DIR)/$(1).c $(MODEL_DIR)/$(1).m
-	$(call model_time,$(1),compile) $(MODEL_CC) $(call model_opt,$(3)) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c
+	$(call model_time,$(1),compile) $(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c
 	$(call model_time,$(1),check) $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
 
 endef
@@ -150,7 +148,7 @@ endef
 define model_fail
 	sed $(2) $(3) > $(MODEL_DIR)/$(1).m
 	$(call model_time,$(1),generate) $(RUMUR) $(RUMUR_FLAGS) -o $(MODEL_DIR)/$(1).c $(MODEL_DIR)/$(1).m
-	$(call model_time,$(1),compile) $(MODEL_CC) $(call model_opt,$(3)) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c
+	$(call model_time,$(1),compile) $(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c
 	! $(call model_time,$(1),check) $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log
 	grep -q $(4) $(MODEL_DIR)/$(1).log
 
