@@ -96,10 +96,9 @@ scope engine ahead of the queue head, though never between the two beats of
 a store, and the engine takes a fence whether or not the pipeline is ready.
 A fence therefore passes queued requests of other warps, which the CU
 contract allows, and never a request of its own warp. Without the register a
-fence could wait in the queue behind loads of other warps that were held back
-for room in the line buffer while load data filled the CU port, 13 cycles in
-one run of ``test_target_fence_latency_warps``. A fence that finds the
-register busy takes the queue.
+fence could wait in the queue behind loads of other warps that are held back
+for room in the line buffer while load data fills the CU port. A fence that
+finds the register busy takes the queue.
 
 Fences arriving back to back could keep the queue head waiting, so
 ``pass_r`` counts the fences taken while the head waits, and after
@@ -263,11 +262,14 @@ unit-l1``). A line buffer head that also competes with crossbar beats waits
 in addition for its age limit. We let the slot win twice rather than once
 because a store acknowledgment is itself a crossbar beat, so the slot cannot be
 refused in the two cycles after it. The scope engine picks the fence whose
-last older acknowledgment has just left ahead of other warps' fences, so it
-answers within the four-cycle target (Scope engine note, Fences). A fence
-that reaches the tile in the cycle of its acknowledgment is picked a cycle
-later, and a refusal of the slot then makes it five cycles. With no other
-traffic the worst measured was 5 cycles (``test_target_fence_latency_warps``).
+last older acknowledgment has just left ahead of other warps' fences, so such
+a fence normally answers within the four-cycle target (Scope engine note,
+Fences). A fence that reaches the tile in the cycle of its acknowledgment is
+picked a cycle later, and a refusal of the slot then makes it five cycles.
+``test_target_fence_latency_warps`` (``make test``) measured at most 5 cycles
+in the bursts with no other traffic and 12 cycles in a burst with rival
+fences, so the four-cycle target is missed when several warps of a CU release
+together, and the test is listed as a known failure.
 
 Requests that meet on one line
 ------------------------------
@@ -386,15 +388,15 @@ gives the hit rate without any release.
 .. list-table:: Workgroup-load hit rate of the release mix (``make test``)
    :header-rows: 1
 
-   * - Design
-     - 25% store-releases
-     - Relaxed stores only
-   * - Whole L1 cleared as a release parks
-     - 0.9% (30 of 3,305)
-     - 39.4% (1,304 of 3,311)
-   * - Sectors of the release cleared by a pass
+   * - Stream
+     - Hit rate
+   * - 25% store-releases
      - 34.1% (1,127 of 3,305)
+   * - Relaxed stores only
      - 39.4% (1,304 of 3,311)
+
+These rates were not re-measured on the release sources. The test has no
+bound of its own, and it prints both rates in its log.
 
 Scope engine
 ------------
@@ -436,9 +438,11 @@ fill of a line returned late, behind younger responses of its bank. The
 tests of parked releases have each release write the bytes the memory already
 holds, because the model applies a store when the tile accepts it, while the
 L2 model sees a parked release only when it issues. The scope engine's tests
-(``test_scope.py``) run in the same build. Run it with ``python3
-dv/unit/l1/test_l1.py`` (``SIM_BUILD`` names the build folder, ``L1_SEED``, ``L1_COUNT`` and ``L1_TESTCASE`` select
-the random run).
+(``test_scope.py``) run in the same build. ``make unit-l1`` runs them at the
+product's sizes and ``make unit-l1-layout`` at the ``RL_LAYOUT`` sizes. For a
+single run, ``python3 dv/unit/l1/test_l1.py`` also works (``SIM_BUILD`` names
+the build folder, and ``L1_SEED``, ``L1_COUNT`` and ``L1_TESTCASE`` select the
+random run).
 
 .. list-table::
    :header-rows: 1
