@@ -140,13 +140,14 @@ reservation or a credit, so the sum is an upper bound. At the ``RL_LAYOUT``
 sizes it is 90, and at ``RL_FORMAL`` it is 50. The proof of the engine
 assumes at most 255 in flight, which these bounds cover. In every simulation
 ``a_count_overflow`` checks that no counter increments from 255.
-``test_system_one_warp_stores_held`` comes closest. One warp sends one-beat
-window stores to all four banks while the host holds its write responses,
-and 80 of them are outstanding at the CU port at once, so at least 77 are
-counted (the checker's queue holds the other three). Their credits stay
-unused there, because no acknowledgment is on its way. A bank's fourth
-payload entry stays free as well, because three stores that replay for a
-write-through entry keep the bank's P0 from taking another store.
+``test_system_one_warp_stores_held`` (``make test``) comes closest. One warp
+sends one-beat window stores to all four banks while the host holds its
+write responses, and the test requires 80 of them outstanding at the CU port
+at once, so at least 77 are counted (the checker's queue holds the other
+three). Their credits stay unused there, because no acknowledgment is on its
+way. A bank's fourth payload entry stays free as well, because three stores
+that replay for a write-through entry keep the bank's P0 from taking another
+store.
 
 Load ordering by grant
 ----------------------
@@ -224,8 +225,8 @@ table picks round robin: it answers the first ready warp above the warp it
 answered last, and wraps to the first ready warp when there is none. For
 example, with fences of warps 0, 1 and 7 ready and warp 1 answered last, warp
 7 answers next, then warp 0, then warp 1. Both halves of the pick are priority
-encoders that work side by side, so the pick adds a masking gate and a
-multiplexer to the fixed-priority encoder it replaced, and no cycle.
+encoders that work side by side, so the pick costs a masking gate and a
+multiplexer more than a fixed-priority encoder, and no cycle.
 
 A fence whose last older acknowledgment has just left would often find other
 fences ready ahead of it in round-robin order, for example release fences of
@@ -255,7 +256,7 @@ the express warp in round-robin order. A fence that the pick does not jump
 over keeps it in any case. The table checks this for every ready fence that
 would be jumped over, and falls back to the round-robin result if any fails.
 A ready fence therefore waits for at most ``N_WARP - 1`` answers of other
-warps, however often they release, although one warp may now be among them
+warps, however often they release, although one warp may be among them
 twice. For example, with 48 warps, rival fences of warps 24 to 31 ready and
 warp 27 answered last, an express pick of warp 5 jumps over warps 28 to 31.
 If warp 30 has seen three answers since it became ready, the jump is allowed,
@@ -292,15 +293,13 @@ after the acknowledgment. The acknowledgment took the port itself, so the
 slot cannot be refused in the cycle of the pick, and an answer held in the
 register then leaves and makes room. The fence's own answer is refused only
 when the slot sent answers in both cycles before it while a beat waited, and
-then the CU sees it four cycles after the acknowledgment. With the slot
-refused after a single win, a fence behind two answers took five cycles in
-``test_target_fence_latency``, which is why the port waits for two. A fence
-that reaches the engine one cycle after its acknowledgment is picked a cycle
-later and answers in four cycles, or five after a refusal. A fence waits for
-answers of other warps only when another express pick takes its cycle or
-when the budget above refuses its jump, and then each answer ahead adds a
-cycle. A fence whose older load is still queued in front of a busy bank waits
-for that load's grant, as the load-buffering rule requires.
+then the CU sees it four cycles after the acknowledgment. A fence that
+reaches the engine one cycle after its acknowledgment is picked a cycle later
+and answers in four cycles, or five after a refusal. A fence waits for
+answers of other warps only when another express pick takes its cycle or when
+the budget above refuses its jump, and then each answer ahead adds a cycle.
+A fence whose older load is still queued in front of a busy bank waits for
+that load's grant, as the load-buffering rule requires.
 
 Parked releases
 ---------------
@@ -502,9 +501,10 @@ granted, and that no far acquire fence completes before those loads.
      - Fences, load-acquires, acquire atomics and releases mixed with the L1
        traffic
 
-``test_fence_latency`` measured three cycles from the last older
-acknowledgment to the fence answer for every fence that waited, against a
-target of four.
+All of these tests run in ``make unit-l1`` at the product's sizes and in
+``make unit-l1-layout`` at the ``RL_LAYOUT`` sizes. ``test_fence_latency``
+fails when a fence that waited for its stores answers more than four cycles
+after its last older acknowledgment, which is the target.
 
 The fairness tests take the highest warp of the build (47, or 7 at the
 ``RL_LAYOUT`` sizes) against warps 0 to 6, which keep releasing until well
@@ -514,22 +514,14 @@ of the seven, so the fence must answer within 15 cycles of its load's grant
 each rival), and the store-release must issue within 36 cycles of its store's
 acknowledgment (the issue in progress, one issue of each rival and its own,
 at most four cycles each for the read, two beats and the clear pass of a
-newly parked release). With the lowest warp first both waited until the
-lower warps had stopped, 244 and 781 cycles, at both sizes. With the
-round-robin picks they measured 6 and 4 cycles (``make unit-l1`` and
-``make unit-l1-layout``).
+newly parked release). Each test also fails when the rivals stopped before
+the high warp was served.
 
 ``test_response_fairness`` bounds the wait of a response beat at the CU port
 in the same setting. With the slot refused after two wins in a row, a
 crossbar or line buffer beat must be on the CU port within three cycles of
 first being offered, and the error beat within three cycles of its request
-(two, plus one fence answer ahead of it). With the slot never refused, the
-data beats waited 256 and 261 cycles, until the rivals had stopped, and the
-error beat 4 cycles (``make unit-l1`` only). With the turns they measured 3,
-3 and 3 cycles. In ``test_system_fence_fairness`` the fence may see at most three
-advances start between its acceptance and its answer: the one in progress,
-one for a held beat and its own. With held beats always first, 63 advances
-went ahead of it until the rivals had stopped (``make unit-l1`` only), and
-with the turns 2. The turns gave the same figures in ``make unit-l1`` and
-``make unit-l1-layout``, and ``test_fence_fairness`` saw its load's data 8
-cycles after the grant instead of 245.
+(two, plus one fence answer ahead of it). In ``test_system_fence_fairness``
+the fence may see at most three advances start between its acceptance and
+its answer: the one in progress, one for a held beat and its own. Every test
+logs the cycles or advances it measured.
