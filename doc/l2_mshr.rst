@@ -125,12 +125,12 @@ beat a cycle, a DRAM beat first, so ``o_r_ready`` is always high after reset.
 Host beats are covered below.
 
 We split the storage by column for timing. With one 512-bit RAM the beat's
-sector would drive a write mask over 512 macro pins, while now it drives
-the write enable of four macros per column. The beat's MSHR is decoded once
-into a one-hot vector, and every MSHR updates its own state (including the
-error bit of its own ``beat_sector``), so the looked-up sector feeds only the
-fill storage. Both columns are read with the same address, so the read-out
-is unchanged.
+sector would drive a write mask over 512 macro pins, whereas with two columns
+it drives only the write enable of four macros per column. The beat's MSHR is
+decoded once into a one-hot vector, and every MSHR updates its own state
+(including the error bit of its own ``beat_sector``), so the looked-up sector
+feeds only the fill storage. Both columns are read with the same address, so
+the read-out sees one 512-bit row.
 
 MSHRs with no waiting or open burst are picked round robin. The read-out
 takes three cycles, reading half 0, then half 1 while half 0 is held, then
@@ -258,10 +258,17 @@ Timing and throughput
 With a 200-cycle memory, a full-line miss holds its MSHR for about 220 cycles
 from allocation to fill done, counting two register stages on AR, one on R,
 four beats, the three-cycle read-out, four cycles in the pipeline up to the
-accept at P4 and at least four more until a waiting load releases the MSHR. The streaming target of 85% data-busy on both ports needs 23 lines
-in flight per bank at that holding time.
+accept at P4 and at least four more until a waiting load releases the MSHR.
+The streaming target of 85% data-busy on both ports needs 23 lines in flight
+per bank at that holding time.
 
-.. list-table:: Measured port data-busy, 200-cycle memory, fill done 4 cycles after hand-over
+``test_stream`` of the MSHR file's testbench (``make unit-l2_mshr``) checks
+this with full-line misses to a 200-cycle memory and fill done 4 cycles after
+hand-over. It fails when the port is less than 85% data-busy, once with every
+MSHR in use and once with 23 lines in flight per bank. The table gives the
+figures it logged, which were not re-measured on the release sources.
+
+.. list-table:: Port data-busy logged by ``test_stream``
    :header-rows: 1
 
    * - Lines in flight per bank
@@ -328,17 +335,18 @@ waiting. ``o_b_ready`` is high after reset.
 Verification
 ------------
 
-The unit testbench in ``dv/unit/l2_mshr`` puts two MSHR files (banks 2 and 3,
-so that host IDs carry both bank bits) behind one multiplexer. A small stand-in for P2 merges, allocates or replays
-against the lookup of the same cycle, and a Python DRAM model serves the port
+The unit testbench in ``dv/unit/l2_mshr`` puts two MSHR files (banks 2 and
+3, so that host IDs carry both bank bits) behind one multiplexer. A small
+stand-in for P2 merges, allocates or replays against the lookup of the same
+cycle, and a Python DRAM model serves the port
 with a latency stage, optional interleaving of R beats across IDs, random
 backpressure and injected SLVERR responses. Each bank also has its own host
 read port, served by a second model with its own memory image, so a beat
 taken from the wrong port shows up as wrong fill data. The scoreboard is
 written from the unit's interface and checks every lookup, AR on either
 port, W burst, fill, error event and, every cycle, ``o_gen_held`` and
-``o_window_busy``. Most tests allocate window and DRAM lines at random. Run it
-with ``python3 dv/unit/l2_mshr/run.py --build <folder>``.
+``o_window_busy``. Most tests allocate window and DRAM lines at random.
+``make unit-l2_mshr`` runs it.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -386,7 +394,7 @@ ready gaps, B latency and B gaps, and can answer SLVERR. The scoreboard checks
 AW and W against the pushed entries in order, acknowledgments against B in
 push order, error events, ``o_busy`` and the lookup every cycle, and that
 ``o_free`` never counts more than the model has room for (and exactly that
-at rest). Run it with ``python3 dv/unit/l2_wt/run.py --build <folder>``.
+at rest). ``make unit-l2_wt`` runs it.
 
 .. list-table:: Write-through tests
    :header-rows: 1
