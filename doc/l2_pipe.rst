@@ -71,8 +71,8 @@ inferred memory of more than 4,096 bits, which one 77-bit array would exceed.
 
 A way keeps a 25-bit tag, per-sector valid, full and dirty bits, a window bit
 and a 4-bit generation, both set when the line is allocated. A line is
-present when its tag matches and at least one sector is valid. The byte-valid bits of a sector mean something only while
-the sector is valid and not full.
+present when its tag matches and at least one sector is valid. The byte-valid
+bits of a sector mean something only while the sector is valid and not full.
 
 Slots and response beats
 ------------------------
@@ -99,10 +99,12 @@ is refused for its slots, P0 therefore issues no store or atomic (from the
 queue or the crossbar) until it has gone. Loads, acknowledgments and scrub
 passes still issue. The pass in P2 then reserves no write within two cycles,
 so a waiting fill goes at most two cycles later, and the picked entry goes
-soon after unless a fill takes P0 first. For example, a one-sector load miss
-queued ahead of 1,200 same-word atomics on its column, at one a cycle and
-with a 20-cycle memory, is answered 30 cycles after it was queued. Without
-the hold it waited for the last atomic.
+soon after unless a fill takes P0 first. Without the hold, a load miss queued
+ahead of a long stream of same-word atomics on its column would wait for the
+last atomic. ``test_fill_behind_atomics`` (``make unit-l2``) sends such a
+load ahead of 1,200 atomics, at one a cycle with a 20-cycle memory, and fails
+unless the load is answered within 300 cycles and before half of the atomics
+are done.
 
 Responses leave from one register, the first beat loaded at P4 and the second
 at P5. A pass issued one cycle after a two-beat load would collide with that
@@ -484,16 +486,17 @@ with other traffic to its line runs well below one atomic a cycle.
 Unit tests
 ----------
 
-``dv/unit/l2/run.py --build <folder>`` builds banks 0 and 1 with the DRAM port multiplexer
-under Verilator and runs the cocotb tests in ``test_l2_bank.py``. Most tests
+``make unit-l2`` builds banks 0 and 1 with the DRAM port multiplexer under
+Verilator and runs the cocotb tests in ``test_l2_bank.py``, and
+``make unit-l2-layout`` runs them again at the ``RL_LAYOUT`` sizes. Most tests
 use bank 0 only. An AxiRam serves the port behind a pipelined latency stage
 on the read address channel, and can add a fixed latency per burst on top.
 Each bank has a host port of its own, served by an AxiRam with a fixed read
 latency per burst and write errors injected by line. The test drives the
 window, generation, hold and sweep inputs, and the model takes the host's copy
 of the window lines when the window opens.
-Read errors are injected by sector, and ``--seed`` sets the Python random
-seed (1 by default). The model is a byte image of memory
+Read errors are injected by sector, and ``--seed`` of ``dv/unit/l2/run.py``
+sets the Python random seed (1 by default). The model is a byte image of memory
 updated in the order the bank accepts requests, which is exact because the
 bank keeps that order per line. Atomics take their new values from the ALU's
 own model (``dv/unit/atom/atom_model.py``, with softfloatpy for the FP adds),
@@ -588,9 +591,14 @@ test_window_random_mix        3,000 loads, stores and atomics on window and
 The streaming test runs twice, first with as many loads as the banks accept,
 then with the requester holding 25 loads a bank. Two of those loads are in
 the pipeline at any time (one before its allocation, one between releasing
-its MSHR and its response), so the MSHR file holds about 23 lines. Lines in flight
-are the average number of valid MSHRs a bank, and both figures are taken
-from the first R beat to the last.
+its MSHR and its response), so the MSHR file holds about 23 lines. Lines in
+flight are the average number of valid MSHRs a bank, and both figures are
+taken from the first R beat to the last. The test fails when R data busy is
+below 85% in either run, or when the first run keeps fewer than 23 lines in
+flight. At the ``RL_LAYOUT`` sizes of ``make unit-l2-layout`` it is an
+expected failure, because 16 MSHRs a bank cannot cover a 200-cycle memory.
+The figures below are from its log in ``make unit-l2`` at the product's
+sizes. They were not re-measured on the release sources.
 
 ==================  ========================  ===========
 Requester           Lines in flight per bank  R data busy
@@ -599,7 +607,10 @@ Unlimited           30.8                      1.000
 25 loads per bank   23.4                      0.865
 ==================  ========================  ===========
 
-The atomic tests measure these figures with seed 1.
+The atomic tests log these figures with seed 1, the default of
+``make unit-l2``. ``test_atomic_throughput`` fails below 0.9 atomics a
+cycle, and ``test_atomic_chain`` when fewer than 90% of the atomics that
+could forward do so. The figures were not re-measured on the release sources.
 
 =============================================  ==========================
 Figure                                         Result
