@@ -147,7 +147,7 @@ Timing
 
 The loop runs from ``result_r`` through the forward multiplexer, the FP32 far
 path and the result select back to ``result_r``. The figures below are from
-the current sources, synthesized alone with ``make synth
+the release sources, synthesized alone with ``make synth
 SYN_DESIGN=rl_l2_atom`` (see *Synthesis and timing*). ``syn/report.py`` prints
 the worst path of the design and of the output ports, but not the loop, so we
 read the loop from the same netlist (``1_2_yosys.v``) and SDC with OpenSTA at
@@ -175,11 +175,10 @@ the port it drives (``o_result[<bit>]$_DFF_P_``).
 The worst path starts at an input because the constraints give every input
 937.5 ps of external delay. In the bank, ``i_forward`` and the operands come
 from P4 registers, and the array word comes from a macro with a registered
-read, so these inputs will arrive much earlier than that. The loop has 33 cells
-and the worst path 35. The netlist has 9,112 cells, no macro and no failing
-endpoint, and every figure matches the run on earlier sources. These
-figures have no wire delay, so the margin has to be checked again after
-placement.
+read, so these inputs will arrive much earlier than that. The loop has 33
+cells and the worst path 35. The netlist has 9,112 cells, no macro and no
+failing endpoint. These figures have no wire delay, so the margin has to be
+checked again after placement.
 
 Integration
 -----------
@@ -217,35 +216,13 @@ The pipeline forwards only from the atomic right ahead. It never relies on the
 register keeping its value over an idle cycle, because by then the older
 atomic has written the array and the next one reads the array instead.
 
-We synthesized ``rl_l2_bank`` with the same flow on earlier sources and
-timed the paths around the ALU at the slow corner. That run was not repeated
-on the current sources. The loop arrived about 11 ps later than in the
-stand-alone run. The difference comes from mapping the adder inside a larger
-design, and the integration puts no logic in the loop. In that run the array
-word was the worst path of the pipeline. It starts at the row select of the
-data macro wrapper and passes the wrapper's 4:1 macro multiplexer and the
-sector and word multiplexers before the forward multiplexer.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path in ``rl_l2_bank``
-     - Arrival (ps)
-     - Slack (ps)
-   * - ``result_r`` to ``result_r`` (the loop)
-     - 1,664
-     - +1,453
-   * - Macro row select to ``result_r`` through the array word
-     - 2,040
-     - +1,077
-   * - Operand register to ``result_r``
-     - 1,475
-     - +1,642
-   * - ``result_r`` to the data macro's write data (P5 merge)
-     - 384
-     - +2,691
-
-As in the stand-alone run, these figures have no wire delay.
+Inside the bank the array word passes the most logic on its way to the ALU.
+It starts at the row select register of the data macro wrapper (``rl_ram_sp``) and
+passes the wrapper's 4:1 macro multiplexer and the sector and word
+multiplexers of ``rl_l2_pipe_data`` before the forward multiplexer. The paths
+around the ALU have not been timed inside ``rl_l2_bank`` on the release
+sources. ``make synth SYN_DESIGN=rl_l2_bank`` reports only the bank's worst
+path (see *Synthesis and timing*).
 
 Assertions
 ----------
@@ -273,30 +250,29 @@ results from a Python model written from the operation definitions.
 
    * - Test
      - What it does
-   * - ``fp32_directed``
+   * - ``test_fp32_directed``
      - 81 FP32 edge cases, each also swapped and negated: subnormal inputs
        and results, ties, massive cancellation, overflow to infinity,
        infinities of both signs, signed zeros, quiet and signalling NaNs with
        payloads
-   * - ``fp16x2_directed``
+   * - ``test_fp16x2_directed``
      - The same cases in binary16, each run once in each lane
-   * - ``default_nan``
+   * - ``test_default_nan``
      - Logs the NaN patterns softfloatpy gives and runs them through the ALU
-   * - ``fp32_random``
+   * - ``test_fp32_random``
      - 100,000 FP32 sums with operands biased towards near cancellation,
        alignment edges and subnormals, a quarter of them forwarded
-   * - ``fp16x2_random``
+   * - ``test_fp16x2_random``
      - 100,000 FP16x2 sums with both lanes random, a quarter forwarded
-   * - ``int_directed``
+   * - ``test_int_directed``
      - Every integer operation in both sizes on boundary values, and CAS
        words that match only in their low half
-   * - ``int_random``
+   * - ``test_int_random``
      - 20,000 random integer operations in both sizes, a quarter forwarded
-   * - ``forward_chain``
+   * - ``test_forward_chain``
      - 200 chains of up to 40 back-to-back atomics to one word, with idle
        gaps, whose old values must equal a serial chain computed without the
        RTL
 
-Run them with ``python3 dv/unit/atom/run.py --build <folder>``. The seeds are
-fixed, ``ATOM_SEED`` overrides them, and ``ATOM_FP_RANDOM`` and
+``make unit-atom`` runs them. The seeds are fixed, ``ATOM_SEED`` overrides them, and ``ATOM_FP_RANDOM`` and
 ``ATOM_INT_RANDOM`` set the number of random vectors.
