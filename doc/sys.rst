@@ -62,11 +62,13 @@ every line.
 
 The settle time is a contract with the banks. A bank must raise its held bit
 for g no later than ``GEN_SETTLE`` cycles after the last cycle in which
-``o_gen`` showed g. With one cycle more, the bounded proof of ``make formal``
-finds a 47-cycle trace in which G moves to a value that is not free. In the
-banks the held bit rises in the cycle after the allocation at P2, which takes
-``o_gen`` without a register, so it shows at most one cycle after ``o_gen``
-last showed g.
+``o_gen`` showed g. With the held bit one cycle later, a bounded run of the
+generation harness at its small setting found a 47-cycle trace in which G
+moves to a value that is not free. That run raises the harness's
+``HELD_LAG`` above ``GEN_SETTLE`` and is not part of ``make formal``, whose
+proofs keep the two equal. In the banks the held bit rises in the cycle after
+the allocation at P2, which takes ``o_gen`` without a register, so it shows at
+most one cycle after ``o_gen`` last showed g.
 
 .. list-table:: Value bookkeeping in ``rl_sys_gen``
    :header-rows: 1
@@ -144,7 +146,7 @@ two more cycles after its register falls. A bank decodes the window at P1 and
 decides at P2, so without that tail a pass decoded under the old enable in the
 cycle before the change would be decided just after the hold fell, and a
 window store could start a write-through after the window was switched off.
-``test_window_disable_under_traffic`` found that case.
+``test_window_disable_under_traffic`` (``make test``) exercises that case.
 
 ``rl_csr`` holds a ``WIN_CTRL`` write with ``o_window_hold`` until we report
 ``o_window_idle``. We report idle only when the hold has been high for
@@ -281,8 +283,7 @@ earlier and reported one cycle later), the banks' host channels, the host
 injected SLVERR), and ``rl_csr``'s window registers and held write. An
 independent bookkeeping of the reuse rule checks every move of G: the new
 value must have retired before a sweep of all four banks that started after
-its last held cycle and has ended. Run the tests with
-``python3 dv/unit/sys/run.py --build <folder>``.
+its last held cycle and has ended. ``make unit-sys`` runs the tests.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -319,13 +320,21 @@ its last held cycle and has ended. Run the tests with
      - Reset during all of the above, readies and valids low in reset, normal
        operation afterwards
 
-Twelve planted faults applied to a copy of the unit (settle time ignored,
-held bits ignored, unclean values covered, no answer delay, done cycle taken
-as a request, sweep ended by one bank, W from the wrong bank, R routed by the
-wrong bits, short hold count, busy ignored, wrong error source, BREADY
-ignoring the bank) were each caught by the test named for them. The three
-host port faults were applied again to ``rl_mem_mux`` once it took over the
-host port: W beats taken from the bank the AW arbiter picks instead of the
-head of the AW order, R routed by ID bits 5 and 4, and BREADY from any bank's
-ready. ``test_host_writes`` caught the first and the third (the latter
-through the B stability assertion), and ``test_host_reads`` the second.
+The planted faults of ``make mutants`` are the rows of its fault table
+(Planted faults). One of them is in this unit's own files, in
+``rl_sys_gen``: a batch is answered while its delay count is not zero, and
+``test_advance_shared`` must catch it. Three more are in ``rl_mem_mux`` (the
+W valid register set in reset, an OR in place of an AND in the W load
+condition, the B valid register set in reset), and they run against the MSHR
+file's tests.
+
+Further faults were planted by hand and run once, and they are not part of
+any target. Nine were in an earlier version of ``rl_sys_gen`` and ``rl_sys``
+(settle time ignored, held bits ignored, unclean values covered, no answer
+delay, done cycle taken as a request, sweep ended by one bank, short hold
+count, busy ignored, wrong error source), and each was caught by the test
+named for it. Three were in ``rl_mem_mux`` on the host port: W beats taken
+from the bank the AW arbiter picks instead of the head of the AW order, R
+routed by ID bits 5 and 4, and BREADY from any bank's ready.
+``test_host_writes`` caught the first and the third (the latter through the
+B stability assertion), and ``test_host_reads`` the second.
