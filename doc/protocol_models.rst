@@ -1,11 +1,12 @@
 Protocol models
 ===============
 
-Two Rumur models check the memory-ordering protocol of Rillet-L2 before its
-RTL is written. The scope protocol model (``dv/model/rl_scope_protocol.m``)
-follows messages between the scope engines, the L1 tiles, the crossbar, the L2
-banks and the host window. The L2 pipeline model (``dv/model/rl_l2_pipe.m``)
-steps one bank's tag pipeline P0 to P5 cycle by cycle with its tables.
+Two Rumur models check the memory-ordering protocol of Rillet-L2 on an
+abstract description of the design rather than on the RTL. The scope
+protocol model (``dv/model/rl_scope_protocol.m``) follows messages between
+the scope engines, the L1 tiles, the crossbar, the L2 banks and the host
+window. The L2 pipeline model (``dv/model/rl_l2_pipe.m``) steps one bank's
+tag pipeline P0 to P5 cycle by cycle with its tables.
 ``make model`` builds and runs both outside CI. Each model is run at the
 smallest size at which requests collide, and the sections below say what that
 size leaves out.
@@ -393,14 +394,15 @@ unfixed rule is selected by setting its ``FIX_...`` constant to 0.
      - The sector holds 0 in word 0 and 2 in word 1. A 32-bit add to word 0 enters P0, and a 64-bit add enters two cycles later and takes the held 32-bit result register. Its operand has 0 in the upper word, so it returns 0 instead of 2 for word 1 and writes 0 over word 1.
      - The same rule as the previous case.
 
-The RTL differs from the pipeline model in two places, both found after the
-model runs. An MSHR now keeps its way after its fill until the first waiting
-request of its line passes P2, not only until P5, because a bank with more
-misses to one set than it has ways otherwise refilled and evicted lines before
-their own loads replayed (the model's set of three lines in two ways is too
-small to show it). A store whose only victim is dirty now takes a write-back
-entry and writes without a fetch. The model has neither change, and the
-top-level and bank tests cover both.
+The RTL differs from the pipeline model in two places. An MSHR keeps its way
+after its fill until the first waiting request of its line passes P2, not
+only until P5, because a bank with more misses to one set than it has ways
+would otherwise refill and evict lines before their own loads replay (the
+model's set of three lines in two ways is too small to show it). A store
+whose only victim is dirty takes a write-back entry and writes without a
+fetch. The model has neither rule. In the bank's unit tests (``make
+unit-l2``), ``test_set_thrash`` sends 17 to 32 misses to one set and
+``test_store_dirty_victim`` stores over dirty victims.
 
 What the models leave out
 -------------------------
