@@ -120,7 +120,7 @@ operand words that an atomic does not use. The replay queue is also kept in
 arrival order, so the slot an entry happens to sit in makes no new state. No
 check reads these words, and Rumur stops with an error when a rule reads an
 undefined value, so a pipeline that used a stale word still fails. The run
-over every program shrinks from 8,907,233 to 2,806,160 states.
+over every program (``pipe`` in ``make model``) explores 2,806,160 states.
 
 .. list-table:: L2 pipeline programs
    :header-rows: 1
@@ -231,25 +231,22 @@ Results
 -------
 
 A run has three steps: Rumur writes the checker in C, gcc compiles it, and the
-checker explores the states. The runs below were made with Rumur v2025.02.02
-and three checker threads (``MODEL_THREADS``) on eight cores shared with other
-jobs, so the times are upper bounds. The table gives wall-clock seconds, and
+checker explores the states. Every checker is compiled with ``-O2 -mcx16
+-pthread`` (``MODEL_CFLAGS``). The runs below are one run of ``make model
+MODEL_THREADS=2`` with Rumur v2025.02.02 and gcc 12.4, that is two checker
+threads, at the lowest priority on eight cores that other jobs kept fully
+loaded, so the times are upper bounds. The table gives wall-clock seconds, and
 ``make model`` writes the wall-clock and CPU seconds of every step to
-``times.txt`` in its model folder. The scope
-model's checker is compiled with ``-O0``, because it finishes in seconds while
-gcc needs about a minute for it at ``-O2``. The pipeline model's checker is
-compiled with ``-O2``, and both with ``-mcx16 -pthread``. The deadlock check
-is Rumur's ``stuttering`` mode, and a finished program returns the model to
-reset so that its last state is not taken for a deadlock. A counterexample run
-stops at its first error, and the number of states it explores first varies
-between runs because the checker is multithreaded.
+``times.txt`` in its model folder. The deadlock check is Rumur's
+``stuttering`` mode, and a finished program returns the model to reset so
+that its last state is not taken for a deadlock. A counterexample run stops at
+its first error, and the number of states it explores first varies between
+runs because the checker is multithreaded.
 
-The whole of ``make model`` took 9 minutes 9 seconds, and no run took more
-than five minutes. Generating and compiling the C takes 18 to 52 seconds a
-run, which is most of the time for every run but ``pipe``. Before the pipeline
-model left its idle words undefined (see L2 pipeline model), ``pipe`` explored
-8,907,233 states, and its check alone took 724 seconds on the same machine
-under a heavier load.
+The whole of ``make model`` took 13 minutes 4 seconds. Generating the C
+takes 12 to 17 seconds a run, and gcc needs 53 to 73 seconds for a scope
+checker and 6 to 9 seconds for a pipeline checker. These two steps take most
+of every run but ``pipe``, whose check took 118 of its 141 seconds.
 
 Every cover point of both models is reached in the runs over every program
 (for example a fill held behind an older MSHR of its line, a stale fill
@@ -258,7 +255,7 @@ in the write-back buffer, a fill merging around valid words, both MSHRs busy
 and a full replay queue). The runs of one program switch the cover points off
 (``COVERS``), because a single program cannot reach all of them.
 
-.. list-table:: Model runs
+.. list-table:: Model runs (``make model MODEL_THREADS=2``)
    :header-rows: 1
 
    * - Run
@@ -270,86 +267,86 @@ and a full replay queue). The runs of one program switch the cover points off
    * - ``scope``
      - Every program, corrected protocol
      - 42,423
-     - 10.5
-     - 33.0
+     - 3.5
+     - 80.8
      - Pass
    * - ``scope_wg_release``
      - Program 4, workgroup releases complete at once
-     - 2,146
-     - 0.2
-     - 20.4
+     - 2,199
+     - 0.1
+     - 81.4
      - Counterexample
    * - ``scope_sys_order``
      - Program 6, L1 cleared before the advance
-     - 267
+     - 115
      - below 0.1
-     - 18.5
+     - 90.7
      - Counterexample
    * - ``scope_gen_reuse``
      - Program 7, late fills do not reset the sweep
-     - 15,302
-     - 1.2
-     - 26.7
+     - 10,494
+     - 0.4
+     - 84.2
      - Counterexample
    * - ``scope_load_record``
      - Program 5, a merge overwrites the load record
-     - 3,676
-     - 0.4
-     - 32.0
+     - 3,587
+     - 0.1
+     - 74.9
      - Counterexample
    * - ``scope_acq_loads``
      - Program 2, acquire fences do not wait for older loads
-     - 5,214
-     - 0.6
-     - 27.9
+     - 3,186
+     - 0.1
+     - 64.2
      - Counterexample
    * - ``pipe``
      - Every program, corrected pipeline, no liveness
      - 2,806,160
-     - 96.3
-     - 148.1
+     - 118.2
+     - 141.2
      - Pass
    * - ``pipe_progress_1``
      - Program 1 with liveness
      - 3,967
-     - 1.1
-     - 33.7
+     - 0.9
+     - 20.8
      - Pass
    * - ``pipe_progress_3``
      - Program 3 with liveness
      - 723
      - 0.1
-     - 29.5
+     - 25.1
      - Pass
    * - ``pipe_progress_4``
      - Program 4 with liveness
      - 535
      - 0.1
-     - 30.5
+     - 21.3
      - Pass
    * - ``pipe_progress_5``
      - Program 5 with liveness
      - 245
      - below 0.1
-     - 28.8
+     - 23.0
      - Pass
    * - ``pipe_progress_7``
      - Program 7 with liveness
      - 56,379
-     - 19.0
-     - 53.8
+     - 14.5
+     - 34.9
      - Pass
    * - ``pipe_words_fwd``
      - Program 4, forwarding on a sector match
-     - 234
+     - 145
      - below 0.1
-     - 34.4
+     - 19.4
      - Counterexample
    * - ``pipe_sizes_fwd``
      - Program 5, forwarding on a sector match
-     - 167
+     - 86
      - below 0.1
-     - 31.3
+     - 21.2
      - Counterexample
 
 Counterexamples
