@@ -274,5 +274,6 @@ results from a Python model written from the operation definitions.
        gaps, whose old values must equal a serial chain computed without the
        RTL
 
-``make unit-atom`` runs them. The seeds are fixed, ``ATOM_SEED`` overrides them, and ``ATOM_FP_RANDOM`` and
-``ATOM_INT_RANDOM`` set the number of random vectors.
+``make unit-atom`` runs them. The seeds are fixed, ``ATOM_SEED`` overrides
+them, and ``ATOM_FP_RANDOM`` and ``ATOM_INT_RANDOM`` set the number of random
+vectors.
