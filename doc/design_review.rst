@@ -364,10 +364,13 @@ cycle x + 2 unless the slot refuses it, and the target is an answer by t + 4
        in cycle c lets the next line load the output register at c + 2, and
        the merge at c + 4 writes that line's bytes into the first line.
      - documentation
-     - Not fixed. The miss handling note would need to say which handshake
-       frees the output register. The RTL was not read to see which one it
-       follows.
-     - No test of its own.
+     - Fixed in the text. The output register is freed only by the accept
+       at P4 (``o_fill_ready`` comes from the P4 register of
+       ``rl_l2_pipe_stage``, and ``rl_l2_mshr_fill`` loads the next line only
+       when that accept comes), which the RTL was read to confirm. The miss
+       handling note now says so.
+     - ``test_dr11_streaming_misses`` (back-to-back fills with every load's
+       data checked) and the assertion ``a_fill_accepted``
 
 The clear pass of parked releases showed no fault in the cases worked: a
 workgroup or device load-acquire and a device acquire fence of another warp

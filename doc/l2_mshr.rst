@@ -79,7 +79,7 @@ writes its bytes into the way at once.
    * - ``merge_ok``
      - More sectors can still be merged, low once the fill has been picked
    * - ``busy``, ``handed``
-     - The fill is being read out, and the fill has been accepted by P0
+     - The fill is being read out, and the fill has been accepted at P4
 
 The lookup outputs are combinational from ``i_lookup_laddr`` against these
 registers, so an allocation or merge in cycle N is seen by a lookup in cycle
@@ -135,9 +135,12 @@ the read-out sees one 512-bit row.
 MSHRs with no waiting or open burst are picked round robin. The read-out
 takes three cycles, reading half 0, then half 1 while half 0 is held, then
 loading the output register. We start a line only when the output register
-is empty or being accepted, and a line can start every second cycle. If P0 has
-still not taken the previous fill when the second half arrives, the read is
-abandoned and the MSHR picked again later, to avoid a second 1,024-bit buffer.
+is empty or being accepted, and a line can start every second cycle. The
+pipeline picks a fill at P0 but merges its data from the output register and
+accepts it only at P4, so the register holds the line until then. If the
+pipeline has still not accepted the previous fill when the second half
+arrives, the read is abandoned and the MSHR picked again later, to avoid a
+second 1,024-bit buffer.
 
 A merge that lands in the cycle its MSHR is picked cancels the pick, and
 ``merge_ok`` stays high. From the next cycle on, ``merge_ok`` is low, so the
