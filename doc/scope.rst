@@ -240,8 +240,12 @@ express pick. A fence that reaches the engine in the cycle of its last older
 acknowledgment, or in the cycle after it, is not in the table when the
 counter drops to zero. The engine therefore keeps the zeroing acknowledgment
 for one cycle (``zero_r``) and registers a release fence taken in either
-cycle as the express warp too. The express warp stays registered until its
-fence is picked, unless a later acknowledgment registers another warp.
+cycle as the express warp too. The register holds one warp. When a zeroing
+acknowledgment of a waiting fence (``express_wait``) and such a late fence
+(``express_late``) come in the same cycle, the acknowledgment's warp is
+registered and the late fence is not. The express warp stays registered
+until its fence is picked, unless a later acknowledgment registers another
+warp.
 
 The express pick moves the round-robin pointer to the express warp, as every
 pick does, so it jumps over the ready fences that lie between the old pointer
@@ -294,12 +298,43 @@ slot cannot be refused in the cycle of the pick, and an answer held in the
 register then leaves and makes room. The fence's own answer is refused only
 when the slot sent answers in both cycles before it while a beat waited, and
 then the CU sees it four cycles after the acknowledgment. A fence that
-reaches the engine one cycle after its acknowledgment is picked a cycle later
-and answers in four cycles, or five after a refusal. A fence waits for
-answers of other warps only when another express pick takes its cycle or when
-the budget above refuses its jump, and then each answer ahead adds a cycle.
-A fence whose older load is still queued in front of a busy bank waits for
-that load's grant, as the load-buffering rule requires.
+reaches the engine in the cycle after its acknowledgment is picked a cycle
+later and answers in four cycles. A fence whose older load is still queued
+in front of a busy bank waits for that load's grant, as the load-buffering
+rule requires.
+
+When several warps of a CU release together, a fence can miss the four
+cycles in the following cases. The cycles given are those of
+``test_target_fence_latency_warps`` (``make test``), whose trials are counted
+in the verification note (Fence latency of several warps).
+
+* A fence that reaches the engine in the cycle after its acknowledgment has
+  no cycle to spare. It is not yet in the table when it arrives, so the
+  round robin can load another warp's answer into the answer register in
+  that cycle. If the slot refuses that answer in the next cycle, no fence is
+  picked then, and the express pick comes a cycle late (5 cycles). A refusal
+  of the fence's own answer costs the same cycle.
+* A late fence that meets another warp's zeroing acknowledgment in the same
+  cycle is not registered as the express warp. The other warp is picked
+  first, and the late fence follows by the round robin (5 cycles).
+* A fence that waited in the checker's queue (L1 tile note, Request path)
+  reaches the engine after ``zero_r`` has gone, so it is not registered as
+  the express warp and takes the round robin (6 cycles).
+* The budget refuses the jump in every cycle while a ready fence right below
+  the express warp has seen an answer since it became ready. In the slowest
+  trial, warp 11 had seen one (``reach_r`` 13 against express warp 12), so
+  the pick of warp 12 was refused twice, with a slot refusal between them.
+  A later acknowledgment of warp 20 then replaced warp 12 as the express
+  warp, and that pick moved the round-robin pointer past warp 12, which
+  waited for five rival fences (12 cycles). A jump to warp 12 would have let
+  warp 11 see ``N_WARP`` answers, so this case follows from the fairness
+  bound of ``N_WARP - 1`` answers and from the slot's refusal after two
+  wins.
+
+The design review (Review of the later changes) finds one more case here,
+which no test measures. An error beat's turn can take the cycle of the
+express pick, after which the slot may refuse the fence's answer, and the CU
+then sees it five cycles after the acknowledgment.
 
 Parked releases
 ---------------
