@@ -112,6 +112,20 @@ front of the request output has a registered select (``fence_out_r``) and
 covers only the fields a fence uses: warp, tag, opcode, scope, semantic, half
 and last.
 
+A fence that takes the queue leaves it only as the queue head, and the
+register goes on taking fences accepted after it, up to the ``pass_r``
+limit. Such a fence can reach the scope engine two or more cycles after its last older
+acknowledgment, too late for the express pick (Scope engine note, Fences).
+For example, while the register holds a fence whose warp still has a store
+queued, a fence of another warp finds no room (``fence_room`` low) and is
+queued. Fences accepted after it and a store that waits for the pipeline can
+keep it there until three cycles after its acknowledgment, and it answers in
+six cycles (``test_target_fence_latency_warps``, ``make test``). A fence in
+the register also waits while P1 holds the first beat of a two-beat store
+for a full crossbar request queue and the second beat is at the queue head,
+for as long as the bank takes nothing. This case is given in the design
+review (Review of the later changes), and no test measures it.
+
 .. list-table:: Fence register of ``rl_l1_check``
    :header-rows: 1
 
@@ -263,13 +277,15 @@ in addition for its age limit. We let the slot win twice rather than once
 because a store acknowledgment is itself a crossbar beat, so the slot cannot be
 refused in the two cycles after it. The scope engine picks the fence whose
 last older acknowledgment has just left ahead of other warps' fences, so such
-a fence normally answers within the four-cycle target (Scope engine note,
-Fences). A fence that reaches the tile in the cycle of its acknowledgment is
-picked a cycle later, and a refusal of the slot then makes it five cycles.
-``test_target_fence_latency_warps`` (``make test``) measured at most 5 cycles
-in the bursts with no other traffic and 12 cycles in a burst with rival
-fences, so the four-cycle target is missed when several warps of a CU release
-together, and the test is listed as a known failure.
+a fence usually answers within the four-cycle target. The cases that take
+longer are listed in the scope engine note (Fences). Two of them involve the
+refusal, because a refused answer of another warp keeps the engine's answer
+register full and no fence is picked in that cycle. A fence that reaches the
+engine a cycle after its acknowledgment then answers in five cycles, and in
+the slowest trial a refusal fell between two express picks that the engine's
+fairness budget turned down, which led to 12 cycles. Both figures are from
+``test_target_fence_latency_warps`` (``make test``), which is listed as a
+known failure.
 
 Requests that meet on one line
 ------------------------------
