@@ -346,10 +346,19 @@ Where requests meet
      - Answered one per cycle on the CU port. A fence whose last older
        acknowledgment has just left is answered first, the others round
        robin, and no ready fence waits for more answers than its CU has
-       other warps. A fence that reaches the tile in the cycle of its last
-       acknowledgment can take five cycles, and rarely a fence still waits
-       behind other warps' answers (see the verification note, fence latency
-       of several warps)
+       other warps. Most answer within four cycles of that acknowledgment.
+       A fence accepted in the cycle of its acknowledgment can take five
+       cycles when the response port turns away a fence answer just before
+       its pick, or when another warp's last acknowledgment follows its own
+       a cycle later. A fence that waits in the tile's request queue behind
+       another warp's fence can take six. Because answering a fence first
+       must not give another ready fence more answers ahead than the bound
+       above, and the port turns a fence answer away for a cycle after two
+       in a row while other beats wait, a fence can also wait for several
+       rival fences. The worst trial of
+       ``test_target_fence_latency_warps`` (``make test``) took 12 cycles
+       this way. The cases are given in the verification note (Fence
+       latency of several warps)
    * - Requests meeting in a full queue
      - Wait; responses always drain, so nothing deadlocks
 
