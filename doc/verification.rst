@@ -506,14 +506,81 @@ Rival fences (72% busy)             3: 391, 4: 299       6: 1, 12: 1     3: 18, 
 Loads and rival fences (89% busy)   3: 496, 4: 138       none            3: 12, 4: 7, 5: 2
 ==================================  ===================  ==============  =================
 
-Each five-cycle trial was accepted in the cycle of its own acknowledgment. It
-reaches the engine a cycle later, is picked a cycle after that and answers in
-four cycles, or five when the answer slot had sent answers in the two cycles
-before and refuses it once. The two trials behind rival fences most likely
-waited because the express pick's budget stopped further jumps over a rival,
-which sends the fence back to the round robin behind every ready rival. This
-is inferred from the ports and was not traced inside the engine. The cause of
-the six-cycle trial with its own pick was not found.
+The eleven slower trials were traced cycle by cycle inside the tile (seed
+604). They fall into the four cases of the table below, each with the rule
+that held the fence back (Scope engine note, Fences, and L1 tile note,
+Request path). The columns above follow the ports only. Both six-cycle
+trials, for example, waited in the checker's queue, although one appears as
+an own pick and the other behind another warp.
+
+.. list-table:: Trials of ``test_target_fence_latency_warps`` above four cycles
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Case
+     - Trials
+     - Cycles
+     - What held the fence back
+   * - Late fence behind a refused answer
+     - 6
+     - 5
+     - The fence reached the scope engine a cycle after its acknowledgment
+       and was registered as the express warp through the held
+       acknowledgment (``express_late``). The round-robin pick of that cycle
+       loaded another warp's answer into the answer register, and the slot
+       refused that answer in the next cycle after two wins in a row
+       (``slot_wins_r`` 2, ``i_slot_ready`` low), so the express pick came a
+       cycle later.
+   * - Two express candidates
+     - 2
+     - 5
+     - Another warp's last acknowledgment in the cycle the fence arrived
+       registered that warp as the express warp, because ``express_wait``
+       goes ahead of ``express_late``. That warp was picked first. The slot
+       refused nothing.
+   * - Fence queued behind the fence register
+     - 2
+     - 6
+     - The checker's fence register held another warp's fence, which
+       ``own_r`` kept back while that warp's own store was queued, so
+       ``fence_room`` was low and the fence took the queue. Fences loaded
+       into the register after it (``pass_r``) and a store waiting for the
+       L1 pipeline kept it there until three cycles after its
+       acknowledgment. The held acknowledgment (``zero_r``) had gone by
+       then, so there was no express registration. Once in the table, the
+       fence was picked in its first ready cycle.
+   * - Jump refused by the budget
+     - 1
+     - 12
+     - The budget refused the express pick of warp 12 twice, because warp
+       11, just below it, had seen one answer since its fence became ready
+       (``reach_r[11]`` 13 against 12, ``express_unsafe[11]``). The slot
+       refused once between the two. A last acknowledgment of warp 20 then
+       replaced warp 12 in ``express_warp_r``, and the express pick of warp
+       20 moved the round-robin pointer past warp 12, which waited for five
+       rival fences.
+
+The last case follows from two rules of the design, the bound of
+``N_WARP - 1`` answers ahead of a waiting fence (interface specification,
+Where requests meet) and the slot's refusal after two wins in a row (L1 tile
+note, Response port). Picking warp 12 at once would have let warp 11 see
+``N_WARP`` answers, so that trial cannot reach four cycles under these
+rules. The other three cases come from choices of the engine and the
+checker rather than from a bound, and shortening them needs RTL changes
+that this release does not contain:
+
+* hold the round-robin pick in the cycle a late fence is taken,
+* let a late fence go ahead of an ``express_wait`` of the same cycle, and
+  keep a second express candidate instead of replacing the first,
+* load no new fence into the checker's register while a fence waits in the
+  queue.
+
+The two express candidates are the case of row C5 of the design review
+(Review of the later changes), and the refused jump is that of row C4. Two
+further rows of that section, a fence register that is not offered while a
+two-beat store is split between P1 and the queue head (C1) and an error
+beat's turn that takes the cycle of the express pick (C6), did not occur in
+the traced trials, and no test measures them.
 
 Unit suites
 -----------
