@@ -293,9 +293,9 @@ cycle x + 2 unless the slot refuses it, and the target is an answer by t + 4
        (Where requests meet). The fence would have to reach the engine in
        the cycle it is accepted, or an express answer would have to pass the
        refusal.
-     - ``test_target_fence_latency_warps``, a listed known failure. Its eight
-       five-cycle trials are this case (verification note, Memory-ordering
-       tests).
+     - ``test_target_fence_latency_warps``, a listed known failure. Six of
+       its eight five-cycle trials are this case and two are C5, as traced
+       cycle by cycle (verification note, Fence latency of several warps).
    * - C4
      - Warp 7 is picked at t while release fences of warps 8 to 11 are
        ready, so each of them has seen one answer. Warp 12's counter reaches
@@ -316,8 +316,10 @@ cycle x + 2 unless the slot refuses it, and the target is an answer by t + 4
        warps, because its rival fences are on warps 24 to 31 and its bursts
        on warps 0 to 23, where a rival must see at least 17 answers before
        it blocks a jump. No test puts a ready rival right below the fence's
-       warp. Whether the 12-cycle trial of that test is this case was not
-       traced.
+       warp. The traced 12-cycle trial of that test starts as this case
+       (warp 11 below warp 12 refuses the jump twice), and then warp 20's
+       acknowledgment takes the express register (verification note, Fence
+       latency of several warps).
    * - C5
      - Warp 9's release fence waits in the table. Warp 5's last
        acknowledgment is on the port at t and its release fence is accepted
@@ -330,13 +332,13 @@ cycle x + 2 unless the slot refuses it, and the target is an answer by t + 4
        warp 9 keeps it, warp 5 is picked at t + 3 and the CU sees it at
        t + 5. Either way one fence misses with no refusal of the slot.
      - target miss
-     - Not fixed. The scope engine note does not say which warp the
-       register keeps. The engine would need to keep the second candidate
-       for another cycle, for example as an express bit per warp.
-     - ``test_target_fence_latency_warps`` can meet it, because it sends
-       some fences around their acknowledgments and lets the
-       acknowledgments of two warps leave in neighbouring cycles, but it does
-       not count the case apart. No directed test.
+     - Not fixed. The register keeps the warp of the acknowledgment
+       (``express_wait`` goes ahead of ``express_late``), as the scope engine
+       note says. The engine would need to keep the second candidate for
+       another cycle, for example as an express bit per warp.
+     - ``test_target_fence_latency_warps``, a listed known failure, where
+       two of the traced five-cycle trials are this case. No directed
+       test.
    * - C6
      - The slot sent answers at t - 2 and t - 1 while warp 5's last
        acknowledgment waited, so the acknowledgment takes the port at t and
