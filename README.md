@@ -44,14 +44,20 @@ bank, and one fence latency case misses its target (see Known issues).
   lets a fence pass queued requests of other warps, and workgroup, device and
   system acquires that clear the L1 and make pending fills stale (a system
   acquire advances the window generation in every bank first).
-- Crossbar: per source and bank virtual output queues with age-aware
+- Crossbar: lines spread over the four banks by a fold of their address
+  bits, per source and bank virtual output queues with age-aware
   round-robin and whole-request grants, grant reports to the tiles, and
   per-port response queues with credit-based room.
 - L2 bank: sectored tags with per-byte valid masks, so partial writes allocate
   without a fetch (also when the victim is dirty), hazard detection with a
-  48-entry replay queue, fetch and merge of missing bytes on a full read of a
-  partial sector, 4-beat write-backs with strobes, and AXI read-error
-  propagation.
+  48-entry replay queue, 32 MSHRs per bank that merge later sectors of a
+  pending line, a write-back buffer entry reserved before a dirty victim's
+  miss is allocated, fetch and merge of missing bytes on a full read of a
+  partial sector or an atomic, 4-beat write-backs with strobes, and AXI
+  read-error propagation. Two AXI4 DRAM ports of 256 bits with 6-bit IDs,
+  each shared by two banks. The data and tag arrays are the ASAP7 platform's
+  RAM macros (`fakeram7_256x256`, `fakeram_256x128`, `fakeregfile_64x64`)
+  behind wrappers.
 - Atomics at the L2: 32- and 64-bit add, signed and unsigned min and max,
   and, or, xor, exchange and CAS, FP32 and packed FP16x2 add (round to nearest
   even, subnormals kept), one word forwarded from atomic to atomic so one
@@ -215,12 +221,23 @@ Targets:
 - Fence latency with several warps of one CU releasing together misses the
   four-cycle target (`test_target_fence_latency_warps`, listed in
   `dv/cocotb/known_failures.txt`): 11 of 2,802 trials take more than four
-  cycles, worst 12. Eight take 5, because the fence arrived in the cycle of
-  its own last acknowledgment and the CU port's slot refused it once; two wait
-  behind rival fences once the express pick's fairness budget is used (6 and
-  12 cycles, the cause inferred from the ports, not traced); one takes 6 for a
-  reason not found. Fence answers leave the CU port one a cycle, so a fence
-  whose answer waits behind other warps' answers cannot meet four cycles.
+  cycles, worst 12, each traced cycle by cycle. Six take 5 because the answer
+  register held another warp's answer when the response slot refused a turn
+  after two wins in a row. Two take 5 because another warp's last
+  acknowledgment in the same cycle took the one express register. Two take 6
+  because the fence waited in the request checker's queue behind the fence
+  register. One takes 12 because the fairness budget refused the express
+  jump and a later warp then took the express register. The 12-cycle case
+  follows from the scope engine's fairness bound (at most `N_WARP` - 1
+  answers ahead of a waiting fence) together with the slot's turn rule, so
+  it cannot meet four cycles without changing one of them. The other three
+  have RTL fixes that are not in this release (Verification, Fence latency
+  of several warps).
+- The design review of the later changes found further fence cases that
+  miss four cycles from the documents alone, which no test measures apart:
+  a two-beat store split between P1 and the checker's queue head, a ready
+  rival fence just below the express warp, and an error beat's turn on the
+  port (Design review, rows C1, C4 and C6).
 - The fence figure of `test_target_fence_latency` counts device-scope
   release fences and leaves out trials whose older loads may still be queued
   at their bank, which the load-buffering rule makes them wait for
@@ -258,8 +275,10 @@ Proofs and planted faults:
 - The crossbar response port is proved at a queue depth of 3 and an age limit
   of 3 (`xbar_rsp_port_small`), not at the built age limit of 16, for which
   PDR gave no result in 7 minutes.
-- The replay queue, the scope engine and both MSHR files are proved at the
-  `RL_FORMAL` sizes only.
+- The replay queue is proved at 4 entries (`l2_pipe_replay`), and the scope
+  engine and both MSHR files at the `RL_FORMAL` sizes only.
+- The ten cover tasks of `make formal` show only that their events are
+  reached within their depth (12 to 50 cycles). They prove no property.
 - The split of the bank's pipeline into `rl_l2_pipe_stage` is proved
   equivalent at the `RL_LAYOUT` sizes only (`dv/formal/equiv.py`). At the
   product sizes the proof did not finish.
