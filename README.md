@@ -238,6 +238,14 @@ Targets:
   a two-beat store split between P1 and the checker's queue head, a ready
   rival fence just below the express warp, and an error beat's turn on the
   port (Design review, rows C1, C4 and C6).
+- A release fence offered from the checker's fence register while its warp
+  still has a store-release parked (the engine then stalls it) keeps loads
+  of other warps queued behind it until that warp's store is acknowledged
+  (Design review, row C2). This costs time, not data, and no test measures it.
+- `RELEASE_WAIT_MAX` is fed by a 17-bit cycle stamp per warp, so a single
+  release that waits 131,072 cycles or more (a host port held not ready,
+  for example) is reported modulo 2^17 instead of as the 65,535 cap. No test
+  reaches such a wait.
 - The fence figure of `test_target_fence_latency` counts device-scope
   release fences and leaves out trials whose older loads may still be queued
   at their bank, which the load-buffering rule makes them wait for
