@@ -144,11 +144,12 @@ class Responses:
 
 
 class PortWatch:
-    """Counts, per CU, the cycles in a row that a request beat has waited for ready, and the
-    cycles with a response beat."""
+    """Records, per CU, the cycles in which a request beat waited for ready and how many of
+    them came in a row, and counts the cycles with a response beat."""
 
     def __init__(self, env):
         self.env = env
+        self.stalls = [[] for _ in range(N_CU)]
         self.streak = [0] * N_CU
         self.busy = [0] * N_CU
         cocotb.start_soon(self._run())
@@ -162,8 +163,16 @@ class PortWatch:
             rsp = dut.cu_rsp_valid.value.to_unsigned()
             for cu in range(N_CU):
                 stalled = valid >> cu & 1 and not ready >> cu & 1
+                if stalled:
+                    self.stalls[cu].append(self.env.cycle)
                 self.streak[cu] = self.streak[cu] + 1 if stalled else 0
                 self.busy[cu] += rsp >> cu & 1
+
+    def stalled(self, cu, first, last):
+        """A request beat of the CU waited for ready in a cycle from first to last."""
+        cycles = self.stalls[cu]
+        index = bisect_left(cycles, first)
+        return index < len(cycles) and cycles[index] <= last
 
 
 async def setup(dut, seed, latency=0):
@@ -1558,30 +1567,6 @@ async def test_dr04_fence_latency_with_pending_load(dut):
 # Release fences of several warps finishing together
 
 
-class RequestStalls:
-    """Cycles in which a request beat of each CU waited for ready."""
-
-    def __init__(self, env):
-        self.env = env
-        self.cycles = [[] for _ in range(N_CU)]
-        cocotb.start_soon(self._run())
-
-    async def _run(self):
-        dut = self.env.dut
-        while True:
-            await RisingEdge(dut.clk)
-            valid = dut.cu_req_valid.value.to_unsigned()
-            ready = dut.cu_req_ready.value.to_unsigned()
-            for cu in range(N_CU):
-                if valid >> cu & 1 and not ready >> cu & 1:
-                    self.cycles[cu].append(self.env.cycle)
-
-    def between(self, cu, first, last):
-        cycles = self.cycles[cu]
-        index = bisect_left(cycles, first)
-        return index < len(cycles) and cycles[index] <= last
-
-
 async def rival_fences(env, cu, warps, stop, issued):
     """Release fences without older stores, back to back from each warp, so that answers of
     other warps keep the fence slot busy."""
@@ -1604,10 +1589,9 @@ class FenceBursts:
 
     WAITS = ("own pick", "pick behind another warp's", "fence still on its way")
 
-    def __init__(self, test, targets, stalls):
+    def __init__(self, test, targets):
         self.test = test
         self.targets = targets
-        self.stalls = stalls
         self.delays = {}
         self.worst = {}
         self.busy = Counter()
@@ -1656,7 +1640,7 @@ class FenceBursts:
         # it, may still be in the tile's request queue when its acknowledgment leaves
         lead = acked - release.accept_cycle
         later = sum(release.accept_cycle < cycle <= acked for cycle in accepted)
-        queued = later < REQUEST_QUEUE_BEATS and self.stalls.between(cu, release.accept_cycle + 1, acked)
+        queued = later < REQUEST_QUEUE_BEATS and self.test.watch.stalled(cu, release.accept_cycle + 1, acked)
         if lead < 4 or queued:
             return "fence still on its way", []
         ahead = [cycle for cycle in answers if acked + 3 <= cycle < done]
@@ -1780,7 +1764,7 @@ async def test_target_fence_latency_warps(dut):
     await warm(env, [line for lines in targets.values() for line in lines])
 
     # Every round runs one burst on each CU, with a random kind of other traffic
-    figure = FenceBursts(test, targets, RequestStalls(env))
+    figure = FenceBursts(test, targets)
     for _ in range(BURST_ROUNDS):
         stop = Event()
         streams = []
