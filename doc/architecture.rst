@@ -2,15 +2,18 @@ Rillet-L2 architecture
 ======================
 
 Rillet-L2 sits between four compute units and three AXI managers. Each compute
-unit has its own L1 tile (``rl_l1``), a 32 KiB sectored write-through cache that
-also holds the CU's scope engine (``rl_scope``). The four tiles reach four L2 banks
-(``rl_l2_bank``) through one crossbar (``rl_xbar``). A bank contains its tag
-pipeline (``rl_l2_pipe``), its miss handling (``rl_l2_mshr``) and its atomic
-ALU (``rl_l2_atom``). Banks 0 and 1 share DRAM port 0 through one
-``rl_mem_mux``, and banks 2 and 3 share DRAM port 1. The system-scope unit
-(``rl_sys``) shares the host port among the four banks through a four-source
-``rl_mem_mux``, keeps the window generation that system-scope acquires
-advance, and starts the banks' scrubber sweeps.
+unit has its own L1 tile (``rl_l1``), a 32 KiB sectored write-through cache
+that also holds the CU's scope engine (``rl_scope``). The four tiles reach
+four L2 banks (``rl_l2_bank``) through one crossbar (``rl_xbar``). A bank
+contains its tag pipeline (``rl_l2_pipe``) with the atomic ALU
+(``rl_l2_atom``), its miss handling (``rl_l2_mshr``) and the write-through
+unit of the host window (``rl_l2_wt``). Banks 0 and 1 share DRAM port 0
+through one ``rl_mem_mux``, and banks 2 and 3 share DRAM port 1. The
+system-scope unit (``rl_sys``) shares the host port among the four banks
+through a four-source ``rl_mem_mux``, keeps the window generation that
+system-scope acquires advance, and starts the banks' scrubber sweeps. The
+register block (``rl_csr``) serves the APB port with the window setup, the
+error log and the counters.
 
 ::
 
@@ -20,15 +23,17 @@ advance, and starts the banks' scrubber sweeps.
          |  64 B beats        ^ 64 B beats
    [rl_xbar: 16 request VOQs | 16 response queues]
          |
-   [rl_l2_bank] x4 = rl_l2_pipe + rl_l2_mshr + rl_l2_atom
+   [rl_l2_bank] x4 = rl_l2_pipe (with rl_l2_atom) + rl_l2_mshr + rl_l2_wt
          |                               |
    [rl_mem_mux] x2 --- AXI DRAM 0, 1   [rl_sys] --- AXI host port
+                                         |
+                                       [rl_csr] --- APB, o_irq
 
 The ports and the memory model are specified in the interface specification.
-Each unit has a design note of its own: the L1 tile, the crossbar, the L2
-pipeline, the L2 miss handling and the system-scope unit. This page covers
-what ties them together and the rules that the units still to be built must
-follow.
+Each unit has a design note of its own: the L1 tile, the scope engine, the
+crossbar, the L2 bank pipeline, the L2 miss handling, the atomic ALU and the
+system-scope unit. This page covers what ties them together and the rules
+that span more than one unit.
 
 Transfers between units
 -----------------------
@@ -46,8 +51,8 @@ reserves room in the crossbar's response queue toward a tile before it issues
 a request into its pipeline, and it gets its credit back when the beat leaves
 that queue. The crossbar does not grant a source toward which its bank has no
 room, so a bank never stalls on a response. Each tile can hold its response
-input for a bounded time only (its fill holding buffer and one cycle of a
-fence completion), so the response network always drains.
+input only for the bounded waits given in the L1 tile note (Fills), so the
+response network always drains.
 
 Reset and initialization
 ------------------------
@@ -57,12 +62,13 @@ bank walks its 64 sets after reset to clear the tag state. The top ANDs the
 banks' ``o_init_done`` and the tiles keep ``o_cu_req_ready`` low until then,
 so no request enters before the L2 can take it.
 
-Rules that settle open cases
-----------------------------
+Rules across units
+------------------
 
-The rules below settle cases that the plan left open. The scope engine follows
-them already (its design note and the protocol models give the rest), so does
-the atomic unit, and the system-scope unit must follow them when it is built.
+Each rule below closes a case in which a simpler design returns data that the
+memory model forbids. The protocol models document gives a counterexample for
+every rule except the window hold, and the design notes of the scope engine,
+the L2 bank pipeline and the system-scope unit give the details.
 
 Scope engine
    Every release waits for the acknowledgments of its warp's older stores and
@@ -79,8 +85,11 @@ Scope engine
    banks, then clears the L1 valid bits and makes every pending L1 MSHR
    stale, and only then responds. Clearing the L1 first would let another
    warp refill it from an old-generation L2 line while the advance waits.
+   A device or system acquire fence also waits for the grants of its warp's
+   older loads before it clears the L1, because it must order those loads
+   ahead of every later load of the warp.
 
-Atomic unit
+Atomic ALU
    An atomic takes its operand from an older atomic in P4 or P5 only when both
    name the same word with the same size. Any other atomic to a sector that
    has an older atomic in flight is a conflict and replays, because the
