@@ -210,5 +210,7 @@ passed over at most seven times while its room stays high.
    * - ``full_rate``
      - Every bank and port always ready, tiles issuing every cycle
 
-Run them with ``python3 dv/unit/xbar/run.py --build <folder>``. The seeds are
-fixed, and ``XBAR_SEED`` overrides them.
+``make unit-xbar`` runs them, and ``make test`` includes it. The seeds are
+fixed, and ``XBAR_SEED`` overrides them. The request bank and the response
+port also have SymbiYosys proofs in ``make formal`` (verification note, Formal
+proofs).
