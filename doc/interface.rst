@@ -346,19 +346,19 @@ Where requests meet
      - Answered one per cycle on the CU port. A fence whose last older
        acknowledgment has just left is answered first, the others round
        robin, and no ready fence waits for more answers than its CU has
-       other warps. Most answer within four cycles of that acknowledgment.
-       A fence accepted in the cycle of its acknowledgment can take five
-       cycles when the response port turns away a fence answer just before
-       its pick, or when another warp's last acknowledgment follows its own
-       a cycle later. A fence that waits in the tile's request queue behind
-       another warp's fence can take six. Because answering a fence first
-       must not give another ready fence more answers ahead than the bound
-       above, and the port turns a fence answer away for a cycle after two
-       in a row while other beats wait, a fence can also wait for several
-       rival fences. The worst trial of
-       ``test_target_fence_latency_warps`` (``make test``) took 12 cycles
-       this way. The cases are given in the verification note (Fence
-       latency of several warps)
+       other warps. In ``test_target_fence_latency_warps`` (``make test``)
+       11 of 2,802 trials took more than four cycles from that
+       acknowledgment. A fence accepted in the cycle of its acknowledgment
+       took five cycles when the response port turned away a fence answer
+       just before its pick, or when another warp's last acknowledgment
+       followed its own a cycle later. A fence that waited in the tile's
+       request queue behind another warp's fence took six. Because
+       answering a fence first must not give another ready fence more
+       answers ahead than the bound above, and the port turns a fence
+       answer away for a cycle after two in a row while other beats wait, a
+       fence can also wait for several rival fences. The worst trial took
+       12 cycles this way. The cases are given in the verification note
+       (Fence latency of several warps)
    * - Requests meeting in a full queue
      - Wait; responses always drain, so nothing deadlocks
 
@@ -756,6 +756,8 @@ Performance
 -----------
 
 Each bank looks up one request a cycle and sends one 64 B response beat a
-cycle. A four-sector load needs two beats, so four ports streaming four-sector
-loads to resident lines can reach 256 B a cycle. A stream of one-sector loads
-is held to half of that (128 B a cycle) by the single lookup a cycle per bank.
+cycle. A four-sector load needs two beats, so the peak for four ports
+streaming four-sector loads to resident lines is 256 B a cycle. A stream of
+one-sector loads is held to half of that (128 B a cycle) by the single lookup
+a cycle per bank. Both are design peaks. The hit bandwidth that ``make test``
+measures against the first is given in the verification note (Targets).
