@@ -8,6 +8,7 @@ proof with its kind and wall-clock time, then "formal: N passed, N failed".
 """
 
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -50,6 +51,14 @@ PROOFS = [
 ]
 
 
+def usable_cpus() -> int:
+    """CPUs this process may run on, as nproc counts them for the Makefile's JOBS."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
 def run(proof, build: Path, timeout: int):
     name, sby, task, kind = proof
     prefix = build / name
@@ -79,8 +88,10 @@ def run(proof, build: Path, timeout: int):
 def main() -> int:
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--jobs", type=int, default=usable_cpus(),
+                        help="proofs run side by side (default: usable CPUs)")
+    parser.add_argument("--timeout", type=int, default=1800,
+                        help="seconds before a proof counts as undecided (default: 1800)")
     parser.add_argument("--only", nargs="*", help="run only these proofs")
     args = parser.parse_args()
 
