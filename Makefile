@@ -242,9 +242,8 @@ mutants:
 # SymbiYosys proofs of dv/formal, a CI step: a failed, errored, undecided or
 # timed-out proof fails the target
 FORMAL_JOBS ?= $(JOBS)
-# Seconds a proof may take before it counts as undecided. scope_fair took over
-# 600 s on a loaded three-core machine after the express pick of the scope
-# engine, and 893 s alone on one loaded core.
+# Seconds a proof may take before it counts as undecided. scope_fair is the
+# longest, and on a loaded machine it takes several times its two-core time.
 FORMAL_TIMEOUT ?= 1800
 
 .PHONY: formal
