@@ -8,8 +8,8 @@ below was shown with a failing case, and the plan was fixed before the RTL was
 written. The protocol models found one more fault, and a second reading of
 the plan produced the cases in the third table. Four later changes to the
 architecture were reviewed the same way (last section). The last column names
-the test or run that covers each fix. The model runs are steps of ``make model``, which
-runs outside CI.
+the test or run that covers each case, or says that none does. The model runs
+are steps of ``make model``, which runs outside CI.
 
 Findings on the first plan
 --------------------------
@@ -25,9 +25,10 @@ Findings on the first plan
      - Covered by
    * - 1
      - Eight warps merge a workgroup load of line X into one L1 MSHR, their
-       own stores make it stale, a new load allocates a second MSHR in the
-       same way, and its fill overwrites the way before the first MSHR's
-       replays read it. The replays return data newer than their own stores.
+       own stores make it stale, and a new load allocates a second MSHR in
+       the same way. Store acknowledgments crowd the CU port, so the first
+       MSHR's replays lag, and the second fill overwrites the way before they
+       read it. The replays return data newer than their own stores.
      - data corruption
      - Stores only invalidate the L1. An MSHR keeps its way and sectors until
        its last replay, and a younger MSHR for the same line holds its fill in
@@ -49,33 +50,42 @@ Findings on the first plan
        into a zero counter (assertion). Store-release stays non-blocking.
      - ``test_dr03_fence_blocks_younger``
    * - 4
-     - A release fence waited for an older load's miss data (about 215 cycles
-       after its last store acknowledgment), and crossbar responses outranked
-       fence completions.
+     - A warp stores (acknowledged after about 15 cycles), sends a device
+       load that misses (about 230 cycles), then a release fence. The fence
+       waits for the load's data and completes about 215 cycles after its
+       last store acknowledgment. Under streaming acknowledgments it also
+       waits for the age bound, because crossbar responses outrank fence
+       completions at the CU port.
      - target miss
      - The per-warp counters count stores and atomics only. Loads order a
-       release by crossbar grant. Fence completions go first at the CU port.
-       Because fixed priority let back-to-back fence answers of several warps
-       starve crossbar and line buffer beats, the slot now gives way for one
-       cycle after it has won twice in a row against a waiting beat. A fence
-       answers within four cycles unless another warp's answer is picked
-       ahead of it, or it reaches the tile in the cycle of its own last
-       acknowledgment and the slot is refused once.
+       release by crossbar grant, so a release waits only for an older load
+       still queued for its bank (interface specification, Scopes and
+       semantics). Fence completions go first at the CU port. Because fixed
+       priority let back-to-back fence answers of several warps starve
+       crossbar and line buffer beats, the slot now gives way for one cycle
+       after it has won twice in a row against a waiting beat. A fence
+       answers within four cycles when nothing of another warp holds it back
+       (scope engine note, Fences). The later cases in which requests or
+       answers of other warps hold it longer are rows C1 and C3 to C6.
      - ``test_dr04_fence_latency_with_pending_load``,
        ``test_target_fence_latency`` and the L1 unit test
        ``test_response_fairness``. Several warps releasing together are
        measured by ``test_target_fence_latency_warps``, which still misses
        the target and is a listed known failure.
    * - 5
-     - An atomic forwarded from a stale held sector and lost an acknowledged
-       store, and the line hazard made same-sector atomics replay (about 0.17
-       atomics a cycle).
+     - Atomic A1 goes to sector S, another CU's store to S is acknowledged,
+       and atomic A2 to S takes its operand from the sector held for A1. A2
+       writes back the old bytes, and the acknowledged store is lost. As
+       written, the line hazard also made A2 replay whenever A1 was in
+       flight, which gives about 0.17 atomics a cycle.
      - data corruption, target miss
      - Forward only from an atomic in P4 or P5 of the same sector, otherwise
        read the array. Same-sector atomics are exempt from the line hazard.
      - ``test_dr05_atomic_forwarding``, ``test_target_hot_atomics``
    * - 6
-     - The FP32 forwarding loop took about 4.9 ns against 3.125 ns.
+     - The forwarding loop through the sector register, word multiplexer,
+       plain FP32 adder (about 4.3 ns), result multiplexer and merge took
+       about 4.9 ns against 3.125 ns.
      - timing
      - One-word loop register, dual-path FP32 adder with compound rounding,
        merge after the loop. The ALU is synthesized alone first.
@@ -84,8 +94,10 @@ Findings on the first plan
        Timing). The loop arrives at 1,653 ps with +1,454 ps of slack before
        placement.
    * - 7
-     - The scrubber used only idle slots, so a bank kept busy by spinning
-       atomics hung the generation advance after 15 system acquires.
+     - Warps spin on a CAS-acquire lock in bank 2, so its P0 is never idle
+       and the scrubber, which used only idle slots, never sweeps it. After
+       15 system acquires every generation value has retired, the 16th
+       advance waits for that sweep, and the lock holder never releases.
      - hang
      - The scrubber takes priority at P0 while an advance waits for it.
      - ``test_dr07_scrub_priority`` and the bank unit test
@@ -100,8 +112,10 @@ Findings on the first plan
        is left.
      - ``test_dr08_victim_in_use``
    * - 9
-     - A refetch after a generation change merged only into invalid bytes, so
-       old-generation bytes survived and were stamped with the new generation.
+     - Window line X is held whole in the L2 at generation 3. The host
+       writes X+8 and a flag, and a warp acquires the flag at system scope
+       (generation 4) and loads X+8. The refetch merges only into invalid bytes, so the old
+       value of X+8 survives and is stamped with generation 4.
      - data corruption
      - A lookup that finds an older-generation window line clears the whole
        line first.
@@ -115,8 +129,9 @@ Findings on the first plan
        window traffic.
      - ``test_dr10_window_move``
    * - 11
-     - The replay queue, where every load miss waits, was unsized. A 16-entry
-       queue gives 48% port busy in the streaming case.
+     - The replay queue, where every load miss waits, was unsized. At 85%
+       port busy a bank needs 23 lines in flight for about 215 cycles, and a
+       16-entry queue gives 48% in the streaming case.
      - target miss, area
      - At least 48 descriptors a bank, and store and atomic payloads in a
        separate small buffer.
@@ -129,6 +144,9 @@ Findings on the first plan
        requested bytes. The interface specification states the one-sector
        limit.
      - ``test_target_hit_bandwidth``
+
+The review found no deadlock in the cases it worked with every queue full,
+and no acknowledgment lost or duplicated across reset.
 
 Findings of the protocol models
 -------------------------------
@@ -214,8 +232,9 @@ model note).
      - data corruption
      - Forward only when word address and size both match. Any other atomic
        to a sector with an older atomic in P3 to P5 replays.
-     - The ``pipe_words_fwd`` and ``pipe_sizes_fwd`` model runs and
-       ``test_atomic_mixed_words``
+     - The ``pipe_words_fwd`` and ``pipe_sizes_fwd`` model runs, and
+       ``test_atomic_mixed_words`` in the top-level suite and in the bank
+       unit tests
    * - R6
      - Software disables the host window while CUs keep polling host flags.
        New window fetches keep starting, so the held APB write never
@@ -265,8 +284,12 @@ cycle x + 2 unless the slot refuses it, and the target is an answer by t + 4
        of another warp's store, which the scope engine and the environment
        of its proof do not allow today, and to offer a queued fence whose
        warp has nothing queued ahead of it.
-     - No test yet. ``test_target_fence_latency_warps`` sends one-beat
-       stores and holds no bank.
+     - No test for the split store or the held bank.
+       ``test_target_fence_latency_warps`` sends one-beat stores and holds no
+       bank. It meets the queued fence only where the register's fence waits
+       for a store of its own warp, in two six-cycle trials (verification
+       note, Fence latency of several warps), and it is a listed known
+       failure.
    * - C2
      - Warp 6 parks a store-release while its older store waits at a
        congested bank 0, then sends a release fence. Loads of warps 1 and 2
@@ -296,6 +319,9 @@ cycle x + 2 unless the slot refuses it, and the target is an answer by t + 4
      - ``test_target_fence_latency_warps``, a listed known failure. Six of
        its eight five-cycle trials are this case and two are C5, as traced
        cycle by cycle (verification note, Fence latency of several warps).
+       In those six the refusal falls on another warp's answer, picked in
+       the cycle the fence arrived, rather than on the fence's own answer.
+       Either costs the same cycle (scope engine note, Fences).
    * - C4
      - Warp 7 is picked at t while release fences of warps 8 to 11 are
        ready, so each of them has seen one answer. Warp 12's counter reaches
@@ -306,20 +332,22 @@ cycle x + 2 unless the slot refuses it, and the target is an answer by t + 4
        the CU sees it at t + 7. Any ready rival right below the express warp
        that has seen one answer blocks the jump in the same way.
      - target miss
-     - Not fixed. The scope engine note says that a refused jump costs a
-       cycle for each answer ahead, and the interface specification calls
-       the wait rare. A budget that counts jumps instead of answers, for
+     - Not fixed. The scope engine note (Fences) gives this case as a result
+       of the bound of ``N_WARP`` - 1 answers ahead of a ready fence and of
+       the slot's refusal after two wins, and the interface specification
+       (Where requests meet) states that a fence can wait for several rival
+       fences this way. A budget that counts jumps instead of answers, for
        example one jump for each ready fence, would let this pick through
        and bound a wait at 2 x (``N_WARP`` - 1) answers. The fairness proof
        would have to be redone.
-     - ``test_target_fence_latency_warps`` meets it only through other burst
-       warps, because its rival fences are on warps 24 to 31 and its bursts
-       on warps 0 to 23, where a rival must see at least 17 answers before
-       it blocks a jump. No test puts a ready rival right below the fence's
-       warp. The traced 12-cycle trial of that test starts as this case
-       (warp 11 below warp 12 refuses the jump twice), and then warp 20's
-       acknowledgment takes the express register (verification note, Fence
-       latency of several warps).
+     - ``test_target_fence_latency_warps``, a listed known failure, meets it
+       only between burst warps. Its rival fences are on warps 24 to 31 and
+       its bursts on warps 0 to 23, so a rival must see at least 17 answers
+       before it blocks a jump. No test puts a ready rival right below the
+       fence's warp on purpose. The traced 12-cycle trial starts as this
+       case (warp 11 below warp 12 refuses the jump twice), and then warp
+       20's acknowledgment takes the express register (verification note,
+       Fence latency of several warps).
    * - C5
      - Warp 9's release fence waits in the table. Warp 5's last
        acknowledgment is on the port at t and its release fence is accepted
