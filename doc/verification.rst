@@ -455,10 +455,12 @@ the rise by the cycles between the reads. The rise must match the atomics
 answered meanwhile to within 64, and the drained counter must equal the
 atomics answered.
 
-The fence latency test keeps every response port at least 75% busy with
-loads of other warps. In each trial a warp sends one to four stores, in 30% of
-the trials after one or two loads, then a device release fence. The figure is
-the fence's response cycle minus the cycle of the last older store
+The fence latency test keeps every response port at least 75% busy with loads
+of warps 40 to 47. It runs 80 rounds, and in every round warps 0 to 11 of each
+CU run a trial at the same time, so up to twelve fences of one CU wait
+together. In a trial the warp sends one to four one-word stores of any scope,
+in 30% of the trials after one or two loads, then a device release fence. The
+figure is the fence's response cycle minus the cycle of the last older store
 acknowledgment, worst of at least 500 counted trials. A trial is not counted
 when its stores were all acknowledged before the fence was accepted, or when
 one of its loads might still be queued for its bank, which is the
@@ -473,14 +475,18 @@ Fence latency of several warps
 ``test_target_fence_latency_warps`` applies the four-cycle bound when several
 warps of one CU release together, and its worst delay is printed as a figure
 of its own after the four targets. In each of 150 rounds every CU runs a burst
-of two to eight warps, each sending one to three one-beat stores and a device
-release fence, ordered so that the last acknowledgments of different warps
-leave the port in neighbouring cycles. Four fences in ten are held back for 4
-to 28 cycles. A burst's other traffic is none, the load stream above, rival
-fences without older stores, or both. The test fails when a trial takes more
-than four cycles, when fewer than 500 trials are counted, or when fewer than
-100 fences saw another warp's answer between their acknowledgment and their
-own answer.
+of two to eight of warps 0 to 23, each sending one to three one-word stores
+and a device release fence. The burst is sent in one of three orders (every
+store first, warp by warp, or interleaved at random), and in half the bursts
+every store goes to one bank, so the last acknowledgments of different warps
+often leave the port in neighbouring cycles. Four fences in ten are held back
+for 4 to 28 cycles. A burst's other traffic is none, the load stream above,
+back-to-back release fences without older stores on three to six of warps 24
+to 31, or both. A trial is not counted when its stores were all acknowledged
+before the fence was accepted. The test fails when a trial takes more than
+four cycles, when fewer than 500 trials are counted, or when fewer than 100
+fences saw another warp's answer between their acknowledgment and their own
+answer.
 
 A trial is grouped by what its fence waited for, as far as the ports show. A
 fence can be picked in the cycle after its acknowledgment at the earliest and
