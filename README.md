@@ -12,69 +12,103 @@ complete: `make pnr` has not yet laid out every block of the tile and the
 bank, and one fence latency case misses its target (see Known issues).
 
 ```
- CU0..CU3 request (valid/ready) / response (valid)
+ CU0..CU3 request (valid/ready) / response (valid, no ready)
       |
- [rl_l1 + rl_scope]   32 KiB, 4-way, 32 B sectors, 32 MSHRs x 8 merges,
-      |  x4           per-warp release and acquire tracking
+ [rl_l1 + rl_scope]   48 warps, 32 KiB, 4-way, 64 sets, 32 B sectors,
+      |  x4           32 MSHRs x 8 merges, per-warp release and acquire
+      |               tracking
       |   64 B beats    ^
- [rl_xbar]            16 request VOQs, 16 response queues, age-aware RR
-      |                 ^
- [rl_l2_bank] x4      128 KiB, 16-way, P0..P5 pipeline, 32 MSHRs,
-      |               48-entry replay queue, write-back buffer, atomic ALU
- [rl_mem_mux] x2   [rl_sys] -- AXI4 host port   [rl_csr] -- APB, o_irq
+ [rl_xbar]            16 request VOQs of 4 beats, 16 response queues
+      |                 ^   of 6 beats, age-aware RR
+ [rl_l2_bank] x4      128 KiB, 16-way, 64 sets, P0..P5 pipeline, 32 MSHRs,
+      |               48-entry replay queue, 4 payload entries,
+      |               4 write-back entries, 8-entry write-through unit,
+      |               atomic ALU
+      |        \
+ [rl_mem_mux] x2   [rl_sys] -- AXI4 host port
+      |               |
+      |            [rl_csr] -- APB, o_irq
       |
  AXI4 DRAM port 0 (banks 0, 1)   AXI4 DRAM port 1 (banks 2, 3)
 ```
 
 ## Features in this release
 
-- Compute-unit ports with 48 warps, 128 B coalesced accesses with sector and
-  byte masks, 64 B response beats, and one error response for a malformed
-  request.
-- L1: workgroup-scope loads cached, device- and system-scope loads bypassed,
-  write-through no-allocate stores that invalidate, 32 MSHRs with per-sector
-  pending, stale and error flags, eight-warp merging, replays by way and a fill
-  holding buffer.
-- Scope engine in each tile: per-warp two-epoch store-acknowledgment
-  counters, load ordering by crossbar grant, parked store-releases that let
-  younger accesses pass and clear only the L1 sectors they write, fences that
-  block their warp, round-robin service of ready fences and parked releases
-  between warps with an express pick for the fence whose last older
-  acknowledgment just left, a fence register in the request checker that
-  lets a fence pass queued requests of other warps, and workgroup, device and
-  system acquires that clear the L1 and make pending fills stale (a system
-  acquire advances the window generation in every bank first).
-- Crossbar: lines spread over the four banks by a fold of their address
-  bits, per source and bank virtual output queues with age-aware
-  round-robin and whole-request grants, grant reports to the tiles, and
-  per-port response queues with credit-based room.
-- L2 bank: sectored tags with per-byte valid masks, so partial writes allocate
-  without a fetch (also when the victim is dirty), hazard detection with a
-  48-entry replay queue, 32 MSHRs per bank that merge later sectors of a
-  pending line, a write-back buffer entry reserved before a dirty victim's
-  miss is allocated, fetch and merge of missing bytes on a full read of a
-  partial sector or an atomic, 4-beat write-backs with strobes, and AXI
-  read-error propagation. Two AXI4 DRAM ports of 256 bits with 6-bit IDs,
-  each shared by two banks. The data and tag arrays are the ASAP7 platform's
-  RAM macros (`fakeram7_256x256`, `fakeram_256x128`, `fakeregfile_64x64`)
-  behind wrappers.
-- Atomics at the L2: 32- and 64-bit add, signed and unsigned min and max,
-  and, or, xor, exchange and CAS, FP32 and packed FP16x2 add (round to nearest
-  even, subnormals kept), one word forwarded from atomic to atomic so one
-  address takes one atomic a cycle.
-- Host window and system scope (`rl_sys`): window lines fetched from the host
-  port and written through in order per bank, with each store acknowledged
-  after its write response; a 4-bit generation per line advanced by every
-  system-scope acquire, so old window lines are refetched whole; a scrubber
-  per bank that clears stale lines in idle slots and takes priority while an
-  advance waits; generation values reused only after a sweep that began once
-  no fetch held them; eviction of lines whose window decode changed; a
-  window-enable write held until the window traffic in flight has finished;
-  host read and write errors reported.
-- Registers: ID, host window base, limit and enable, sticky error status with
-  the first error's cause and address, interrupt enable, and 64-bit counters
-  (cycles, response beats per port, R and W beats per DRAM port, atomics per
-  bank), with a C header in `sw/rl_regs.h`.
+- Compute-unit ports for 48 warps each, with 128 B coalesced accesses under a
+  sector mask and a byte mask, an 8-bit request tag, 64 B response beats, and
+  one error response for a malformed request.
+- One clock and one synchronous active-low reset. Every ready output is low in
+  reset, and the compute-unit ports stay not ready until the L2 banks have
+  cleared their tags (64 cycles).
+- L1 in each tile: 32 KiB, 4-way, 64 sets of 128 B lines with four 32 B
+  sectors, and sector valid bits in flops so that an acquire clears them in
+  one cycle. Workgroup-scope loads are cached, device- and system-scope loads
+  bypass the L1, and stores are written through without allocation. Every
+  store, atomic and bypass load removes the L1 copy of its sectors. The 32
+  MSHRs each keep per-sector pending, stale and error flags and merge up to
+  eight warp loads, which replay by way. A fill whose sectors went stale
+  answers the loads already merged but is never installed valid, and a
+  younger fill of the same line waits in a one-line holding buffer.
+- Scope engine in each tile: per-warp two-epoch counters of unacknowledged
+  stores and atomics, so a release waits only for older ones, and load
+  ordering by crossbar grant. A release of any scope waits for its warp's
+  older stores and atomics to be acknowledged and its older loads to be
+  granted by their banks. Store-releases and release atomics are parked in a
+  per-warp slot while younger accesses pass, and they clear only the L1
+  sectors they write. A fence is answered once its condition holds, and the
+  compute unit keeps its warp silent until then, as the CU contract requires
+  (the engine asserts this). Ready fences and parked releases of different
+  warps are served round robin, with an express pick for the fence whose last
+  older acknowledgment just left, and a fence register in the request checker
+  lets a fence pass queued requests of other warps.
+- Device- and system-scope acquires clear the L1 of their tile and make its
+  pending fills stale. A system-scope acquire advances the window generation
+  in every bank before that. Workgroup-scope acquires leave the L1 in place.
+- Crossbar: lines spread over the four banks by an XOR fold of their line
+  address, 16 request queues (one per source and bank, 4 beats each) with
+  age-aware round-robin and whole-request grants, grant reports to the tiles,
+  and 16 response queues (one per bank and tile, 6 beats each) that banks fill
+  only against credits, so responses always drain.
+- L2 bank, four of 128 KiB, 16-way and 64 sets: sectored tags with per-byte
+  valid masks, so partial writes allocate without a fetch (also when the
+  victim is dirty), a six-stage pipeline that replays hazards and same-line
+  conflicts through a 48-entry replay queue, a 4-entry store and atomic
+  payload buffer, and pseudo-LRU victims that skip ways still in use. Each
+  bank has 32 MSHRs that merge later sectors of a pending line, 4 write-back
+  entries, one of which is reserved before a dirty victim's miss is allocated,
+  fetch and merge of the missing bytes on a full read of a partial sector or
+  an atomic, 4-beat write-backs with strobes, and AXI read-error propagation.
+  Two AXI4 DRAM ports of 256 bits with 6-bit IDs are each shared by two banks.
+  The data and tag arrays are the ASAP7 platform's RAM macros
+  (`fakeram7_256x256`, `fakeram_256x128`, `fakeregfile_64x64`) behind
+  wrappers.
+- Atomics at the L2, one ALU per bank: 32- and 64-bit add, signed and unsigned
+  min and max, and, or, xor, exchange and CAS, and FP32 and packed FP16x2 add
+  on 32-bit words (round to nearest even, subnormals kept, SoftFloat's default
+  NaN). One word is forwarded from atomic to atomic, so one address takes one
+  atomic a cycle.
+- Host window and system scope (`rl_sys`): an AXI4 host port of 256 bits with
+  7-bit IDs. Window lines are fetched from the host port, never dirty, and
+  their stores and atomics are written through in order per bank by an 8-entry
+  write-through unit, each acknowledged after its write response. Window
+  atomics are atomic among the compute units, not against the host. Every L2
+  line carries a 4-bit generation, and a system-scope acquire advances it
+  (acquires that wait together can share one advance), so old window lines are
+  refetched whole. A scrubber per bank clears stale lines in idle slots and
+  takes priority while an advance waits, and a generation value is reused only
+  after a sweep of every bank that began once the value had retired and no
+  host fetch still held it. Lines whose window decode changed are evicted, and
+  host read and write errors are reported.
+- Registers: ID (version 1.0), host window base, limit and enable (base and
+  limit refused while enabled, an enable write held until the window traffic
+  in flight has finished), `GENERATION`, `SCRUB_STATUS`, sticky error status
+  over five causes (malformed request, DRAM read, DRAM write-back, host read,
+  host write) with the first error's cause and address, interrupt enable and a
+  level `o_irq`, counter clear and freeze, thirteen 64-bit counters (cycles,
+  response beats per port, R and W beats per DRAM port, atomics per bank) with
+  a coherent high word, and the longest release wait (`RELEASE_WAIT_MAX`).
+  Unmapped addresses and refused writes end with PSLVERR. A C header is in
+  `sw/rl_regs.h`.
 
 ## Documents
 
