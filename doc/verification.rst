@@ -414,7 +414,8 @@ in one cycle are not checked (the order among tiles is). Counts stay far below
 ``RELEASE_WAIT_MAX`` is only checked to lie between the longest wait of a
 release for its older acknowledgments, less 8 cycles for the path into the
 engine, and the longest time from acceptance to response of any release.
-``SCRUB_STATUS`` bit 8 and sweep lengths are only logged.
+``SCRUB_STATUS`` bit 8 (an advance waiting) is checked in
+``test_generation_wrap_late_fill``, and sweep lengths are only logged.
 
 Targets
 -------
