@@ -780,12 +780,12 @@ Proof                             Unit and size                                 
 ``l2_wt``                         ``rl_l2_wt`` as built (eight entries)           smtbmc yices,
                                                                                   k-induction depth 8
 ``scope_safety``                  ``rl_scope`` at ``RL_FORMAL`` (two warps, four  abc pdr
-                                  L1 MSHRs)
-``scope_bound``                   as above, ``STALL`` 1, bound of 11 cycles       abc bmc3, depth 32
+                                  L1 MSHRs), ``STALL`` 1
+``scope_bound``                   as above, bound of 11 cycles                    abc bmc3, depth 32
 ``scope_fair``                    ``rl_scope`` at ``RL_FORMAL`` with three warps  abc pdr
-                                  (``RL_FORMAL_FAIR``)
+                                  (``RL_FORMAL_FAIR``), ``STALL`` 1
 ``l2_pipe_replay``                ``rl_l2_pipe_replay`` at ``RL_FORMAL`` widths,  smtbmc yices,
-                                  ``DEPTH`` 4                                     k-induction depth 4
+                                  ``DEPTH`` 4 (six at ``RL_FORMAL``)              k-induction depth 4
 ``l1_mshr``                       ``rl_l1_mshr`` with ``rl_l1_fill`` at           abc pdr
                                   ``RL_FORMAL`` (four MSHRs, two merge slots,
                                   four sets)
@@ -794,11 +794,15 @@ Proof                             Unit and size                                 
                                   (four MSHRs, two write-back entries, four
                                   sets)
 ``l2_mshr_bursts``                as above, burst and read ID properties          abc bmc3, depth 13
-Ten cover tasks                   one a unit (``<unit>_cover``,                   smtbmc yices, depth
-                                  ``sys_gen_cover_small``)                        12 to 50
+Ten cover tasks                   one a unit (``<unit>_cover``,                   smtbmc yices, cover,
+                                  ``sys_gen_cover_small``)                        depth 12 to 50
 ================================  ==============================================  ====================
 
-The abc pdr proofs are unbounded. The properties of each proof are:
+Of the 27 tasks, 14 run in prove mode and are unbounded, ten by abc pdr and
+four by k-induction. Three run in bmc mode (``sys_gen_progress_small``,
+``scope_bound``, ``l2_mshr_bursts``) and hold only to their depth. The other
+ten are cover tasks, which only show that their events are reached within
+their depth and prove no property. The properties of each proof are:
 
 * **FIFO.** The count, empty, full and head match a reference queue, so no
   entry is lost, duplicated or reordered. Depth 3 checks a pointer wrap that
@@ -830,17 +834,20 @@ The abc pdr proofs are unbounded. The properties of each proof are:
 * **Write-through unit.** AWs leave in push order, an acknowledgment is
   offered exactly while an unacknowledged B has returned, acknowledgments
   carry the responses in push order with their own B's error, and at most
-  eight writes are inside.
+  eight writes are inside. The B errors alternate with the B's number from a
+  start the solver picks, so that neighbouring writes carry different errors.
 * **Scope engine.** The harness counts stores in flight per warp and epoch,
   and the solver decides whether each acknowledgment belongs to a store older
   or younger than the warp's release. A release fence answers, and a parked
   release is offered to the pipeline, only once no older store or atomic of
   its warp is unacknowledged. Every counter equals its stores in flight, so
   none overflows or underflows while at most 255 are in flight, and a warp has
-  at most one release pending. With the pipeline at most one cycle late
-  (``STALL`` 1), a release that may go completes within 11 cycles
-  (``scope_bound``). When a release may go is defined in Scope engine,
-  Fences and Parked releases.
+  at most one release pending. A release that may go completes within 11
+  cycles (``scope_bound``). When a release may go is defined in Scope engine,
+  Fences and Parked releases. Every scope task, fairness included, takes the
+  pipeline's ready as at most one cycle late (``STALL`` 1), because the
+  harness has one stall setting and a bound in cycles needs a pipeline whose
+  lateness is bounded.
 * **Scope engine fairness.** At three warps, while a warp's fence is ready,
   its parked access is ready or its fence waits for the advance, other warps
   are served at most twice ahead of it, and at most three advances for held
@@ -904,28 +911,37 @@ What is not proved
 ~~~~~~~~~~~~~~~~~~
 
 * Generation-counter progress is bounded to 64 cycles at the small setting,
-  and the arbiter bound assumes held requests.
+  because that task runs without the helper invariants an induction would
+  need. The arbiter proofs assume requests held until their grant and an
+  advance at most one cycle late.
 * The crossbar request proof covers one bank input and the order within a
   source, not fairness between sources or the back-to-back delivery of a
   store's two beats. The response port is proved at a queue depth and age
-  limit of 3, not at the built age limit of 16, for which PDR gave no result
-  within seven minutes in a run by hand.
+  limit of 3, not at the built depth of 6 and age limit of 16. At the built
+  age limit PDR gave no result within seven minutes in a run by hand.
 * The write-through proof does not look at W data, strobes, the lookup port
-  or the error event.
+  or the error event, and it checks the B errors of an alternating pattern
+  only.
 * The scope engine's bound is shown to depth 32, for two warps and without
   system-scope acq_rel fences, and its fairness as a count of warps served
-  ahead rather than cycles. That at most 108 stores of one warp are in flight
-  is a count of the block's queues and entries, checked in simulation by
-  ``a_count_overflow`` and ``test_system_one_warp_stores_held``.
-* The replay queue, the scope engine and both MSHR files are proved at the
+  ahead rather than cycles. Its safety and fairness proofs hold only for a
+  pipeline at most one cycle late (``STALL`` 1). That at most 108 stores of
+  one warp are in flight is a count of the block's queues and entries,
+  checked in simulation by ``a_count_overflow`` and
+  ``test_system_one_warp_stores_held``.
+* The replay queue is proved at four entries, two fewer than at the
+  ``RL_FORMAL`` sizes, and the scope engine and both MSHR files at the
   ``RL_FORMAL`` sizes only.
 * Neither MSHR proof shows progress, so a fill or replay that never comes is
   not caught. The L1 proof does not look at data and takes a sector as valid
   when the fill stage installs it. The L2 burst properties are bounded to 13
   cycles, because an unbounded proof would need invariants on the burst
-  counts and host beat queue that a port-only harness cannot state. Fill
-  data, error bits and error events are not looked at, and a host beat counts
-  as returned once the host queue has taken it.
+  counts and host beat queue that a port-only harness cannot state. The
+  unbounded ``l2_mshr`` proof still answers reads from the harness's model of
+  at most two bursts a read ID, which only the bounded task and
+  ``a_ar_live`` and ``a_host_ar_live`` in simulation check. Fill data, error
+  bits and error events are not looked at, and a host beat counts as
+  returned once the host queue has taken it.
 
 Faults were planted by hand in copies of most of these units while the
 harnesses were written, and each failed its proof. Those runs were made once,
