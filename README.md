@@ -284,9 +284,30 @@ Targets:
   release fences and leaves out trials whose older loads may still be queued
   at their bank, which the load-buffering rule makes them wait for
   (Interface, Memory ordering).
-- A stream of one-sector loads is held to 128 B a cycle per four banks, half
-  the hit-bandwidth figure, by one lookup a cycle per bank. The figure uses
-  four-sector loads.
+- Hit bandwidth reaches 80 % of 256 B a cycle only with loads of four
+  sectors or of two sectors in one half-line. Loads of one sector, of two
+  sectors in different halves and of three sectors peak at 50 %, 50 % and
+  75 %, and loads of random sector masks at about 67 %, because a bank looks
+  up one request and sends one 64 B beat a cycle and a load takes a beat for
+  every half-line it touches. The hit-bandwidth figure uses four-sector loads.
+- The miss-streaming figure uses device-scope whole-line loads of consecutive
+  lines, which bypass the L1. A streaming read of workgroup-scope loads, which
+  also holds an L1 MSHR per line, or of partial lines is not measured.
+- Atomics on one word of a host-window line are held to the write-through
+  rate of their bank (at best one every 4.5 cycles), far below 0.9 a cycle,
+  because each is written through and answered after its write response. The
+  hot-atomic figure is on a DRAM line, with relaxed FP32 adds. Hot-address
+  adds with release or acquire semantics, which park in the tile or block
+  their warp until answered, are not measured.
+- The fence latency figures cover release fences only. A device-scope
+  store-release or release atomic is written to its bank only after its last
+  older acknowledgment, so its own answer comes a bank round trip later and
+  cannot meet four cycles, and no test measures when it issues. Device acq_rel
+  fences are not measured either.
+- In both fence figures the older accesses are one-word relaxed stores.
+  Fences behind older atomics, two-beat stores or a store-release of their own
+  warp are not measured, and neither figure counts a fence accepted after its
+  last older acknowledgment.
 - Atomics that mix words or sizes in one sector, or share a line with loads
   or stores, drain at about one every four cycles. The hot-atomic figure is
   same-word FP32 adds.
@@ -296,6 +317,15 @@ Targets:
 - Window stores of one bank complete at about one every five cycles with a
   ready host, because one write-through acknowledgment pass is in the
   pipeline at a time.
+- `RELEASE_WAIT_MAX` is checked only to within eight cycles of the wait seen
+  at the ports, because the wait is stamped inside the tile, which the ports
+  cannot see.
+- The capture order of errors reported by tiles, banks and the system-scope
+  unit in one cycle is checked only in the register block's unit suite,
+  because the top-level tests cannot make two units report in one cycle.
+- The reference model judges every byte alone and does not compare loads with
+  each other, so a torn bypass load or two loads that disagree on the order of
+  concurrent stores would not be caught (Verification, Limits).
 - System-scope IRIW with a host observer forbids the non-sequential outcome
   only when both locations are in one bank, because write-throughs of
   different banks are not ordered with each other.
@@ -303,24 +333,49 @@ Targets:
 Proofs and planted faults:
 
 - The L2 MSHR file's burst and read ID properties are proved only to depth 13
-  (`l2_mshr_bursts`), and they count a host beat as returned once the host
-  queue has taken it.
+  (`l2_mshr_bursts`), because an unbounded proof would need invariants on the
+  burst counts and the host beat queue that a harness on the unit's ports
+  cannot state. They count a host beat as returned once the host queue has
+  taken it.
+- The L2 MSHR proof (`l2_mshr`) draws line addresses from eight lines (two
+  sets of four tags), because the unit only compares line addresses and their
+  set bits, and its port model answers at most two bursts a read ID, which
+  only `l2_mshr_bursts` and the simulation assertions `a_ar_live` and
+  `a_host_ar_live` check.
 - Neither MSHR proof shows progress, so a fill or replay that never comes is
   not caught by them.
 - The scope engine's completion bound (11 cycles) is proved only to depth 32
-  (`scope_bound`), at two warps, without system-scope acq_rel fences, and has
-  no concurrent assertion in `rl_scope` because it depends on the harness.
+  (`scope_bound`), at two warps and without system-scope acq_rel fences,
+  because PDR did not finish it in 15 minutes, and it has no concurrent
+  assertion in `rl_scope` because it depends on the harness.
+- The scope engine's proofs (`scope_safety`, `scope_fair`, `scope_bound`) hold
+  for a pipeline that takes a request at most one cycle late (`STALL` 1),
+  because the harness has one stall setting and the completion bound needs it.
 - The scope engine's fairness (`scope_fair`) is proved at three warps as a
   count of answers served ahead of a waiting fence, not as cycles.
+- The arbiter proofs (`arb_age3`, `arb_age16`) assume requests held until
+  their grant and an advance at most one cycle late, so their wait bounds do
+  not cover a requester that drops its request, as a crossbar source does when
+  its room falls.
+- The write-through proof (`l2_wt`) checks the error of each acknowledgment
+  only for B errors that alternate with the B's number, because the harness
+  tells neighbouring writes apart by that pattern, and it does not look at W
+  data, strobes, the lookup port or the error event.
 - Generation-counter progress is proved only to depth 64 at the small setting
-  (`sys_gen_progress_small`).
+  (`sys_gen_progress_small`), for sweeps of at most 4 cycles and held bits that
+  drop within 40, because the task runs without the invariants an induction
+  would need.
 - The crossbar response port is proved at a queue depth of 3 and an age limit
-  of 3 (`xbar_rsp_port_small`), not at the built age limit of 16, for which
-  PDR gave no result in 7 minutes.
-- The replay queue is proved at 4 entries (`l2_pipe_replay`), and the scope
-  engine and both MSHR files at the `RL_FORMAL` sizes only.
-- The ten cover tasks of `make formal` show only that their events are
-  reached within their depth (12 to 50 cycles). They prove no property.
+  of 3 (`xbar_rsp_port_small`), not at the built depth of 6 and age limit of
+  16, because PDR gave no result in 7 minutes at the built age limit.
+- The replay queue is proved at 4 entries (`l2_pipe_replay`), two fewer than
+  at the `RL_FORMAL` sizes, and the scope engine and both MSHR files at the
+  `RL_FORMAL` sizes only, the smallest in which requests still collide.
+- The ten cover tasks of `make formal` (`fifo_cover`, `arb_cover`,
+  `sys_gen_cover_small`, `xbar_req_bank_cover`, `xbar_rsp_port_cover`,
+  `l2_wt_cover`, `scope_cover`, `l2_pipe_replay_cover`, `l1_mshr_cover`,
+  `l2_mshr_cover`) show only that their events are reached within their depth
+  (12 to 50 cycles). They prove no property.
 - The split of the bank's pipeline into `rl_l2_pipe_stage` is proved
   equivalent at the `RL_LAYOUT` sizes only (`dv/formal/equiv.py`). At the
   product sizes the proof did not finish.
