@@ -233,7 +233,7 @@ netlist:
 	  --bank $(call synth_netlist,$(NETLIST_BANK_BUILD),rl_l2_bank) \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --liberty $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
-# Planted faults of the units whose own tests pass
+# Planted faults of every unit with rows in the fault table
 MUTANT_UNITS ?= common xbar l1 l2 l2_mshr atom csr sys
 
 mutants:

@@ -759,5 +759,6 @@ Each bank looks up one request a cycle and sends one 64 B response beat a
 cycle. A four-sector load needs two beats, so the peak for four ports
 streaming four-sector loads to resident lines is 256 B a cycle. A stream of
 one-sector loads is held to half of that (128 B a cycle) by the single lookup
-a cycle per bank. Both are design peaks. The hit bandwidth that ``make test``
-measures against the first is given in the verification note (Targets).
+a cycle per bank. Both are design peaks. The verification note (Targets)
+describes how ``make test`` measures the hit bandwidth against the first, and
+the Rillet-L2 README (Measured results) gives the figure.

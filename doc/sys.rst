@@ -321,8 +321,8 @@ its last held cycle and has ended. ``make unit-sys`` runs the tests.
        operation afterwards
 
 The planted faults of ``make mutants`` are the rows of its fault table
-(Planted faults). One of them is in this unit's own files, in
-``rl_sys_gen``: a batch is answered while its delay count is not zero, and
+(verification note, Planted faults). One of them is in this unit's own files,
+in ``rl_sys_gen``: a batch is answered while its delay count is not zero, and
 ``test_advance_shared`` must catch it. Three more are in ``rl_mem_mux`` (the
 W valid register set in reset, an OR in place of an AND in the W load
 condition, the B valid register set in reset), and they run against the MSHR

@@ -819,8 +819,8 @@ async def test_counter_coherent_read(dut):
 
     # High words before any low read, then the shadow rule: a high word returns the high half
     # taken with the last low read, whichever counter it belongs to. Every count here is far
-    # below 2^32, so the shadow reads zero; the wrap example of the specification needs
-    # 2^32 events and is not reached in simulation.
+    # below 2^32, so the shadow reads zero; the wrap example of the interface specification
+    # (Counters) needs 2^32 events and is not reached in simulation.
     for offset in sorted(counter_offsets().values()):
         assert await mon.read(offset + 4) == 0, f"{name_of(offset + 4)} nonzero"
     previous = 0

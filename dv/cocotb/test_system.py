@@ -19,7 +19,7 @@ from rl_env import (
 from rl_model import atomic_result
 from rl_types import BEAT_BYTES, LINE_BYTES, N_BANK, N_CU, N_WARP, SECTOR_BYTES, Aop, Op, Scope, Sem, bank_of
 
-# A 4 GiB window at 512 GiB, as in the register description
+# A 4 GiB window at 512 GiB, the example of the interface specification (Host window registers)
 WINDOW_BASE = 0x80_0000_0000
 WINDOW_LIMIT = 0x80_FFFF_FF80
 WINDOW_LA = WINDOW_BASE >> 7

@@ -50,6 +50,9 @@ with their lines.
 
 ## Results
 
+The kills are those of `make mutants`, which runs `run.py`, and the equivalent
+rows are those proved by `prove.py` (see below).
+
 | Rows | Killed | Equivalent | Waived |
 | --- | --- | --- | --- |
 | 1 to 29 | 27 | 0 | 2 (19, 20) |
