@@ -407,8 +407,9 @@ Release wait
 For every release the engine reports the cycles from its arrival at the
 engine to the fence answer leaving the table or to the parked access issuing
 (``o_release_valid`` and ``o_release_wait``, one report a cycle, the larger if
-a fence and a parked access finish together). Waits above 65,535 cycles are
-reported as 65,535. The register block keeps the maximum over all tiles in
+a fence and a parked access finish together). Waits from 65,536 to 131,071
+cycles are reported as 65,535. The arrival is stamped with a 17-bit cycle
+count, so a longer wait is reported modulo 2^17. The register block keeps the maximum over all tiles in
 ``RELEASE_WAIT_MAX``.
 
 Ports
