@@ -4,15 +4,16 @@ Design review
 The architecture was reviewed against the requirements before design work
 started, by working concrete cases through it: operations that meet on the
 same state, full queues, and errors and resets in mid-operation. Each fault
-below was shown with a failing case, and the plan was fixed before the RTL was
-written. The protocol models found one more fault, and a second reading of
-the plan produced the cases in the third table. Four later changes to the
-architecture were reviewed the same way (last section). The last column names
+below was shown with a failing case, and the architecture was fixed before the
+RTL was written. The protocol models found one more fault, and a second reading
+of the architecture produced the cases in the third table. Four later changes
+to the architecture were reviewed by reading their design notes, and the RTL
+was read only to confirm one fix (last section). The last column names
 the test or run that covers each case, or says that none does. The model runs
 are steps of ``make model``, which runs outside CI.
 
-Findings on the first plan
---------------------------
+Findings on the first architecture
+----------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -50,12 +51,12 @@ Findings on the first plan
        into a zero counter (assertion). Store-release stays non-blocking.
      - ``test_dr03_fence_blocks_younger``
    * - 4
-     - A warp stores (acknowledged after about 15 cycles), sends a device
-       load that misses (about 230 cycles), then a release fence. The fence
-       waits for the load's data and completes about 215 cycles after its
-       last store acknowledgment. Under streaming acknowledgments it also
-       waits for the age bound, because crossbar responses outrank fence
-       completions at the CU port.
+     - A warp stores (acknowledged after an estimated 15 cycles), sends a
+       device load that misses (an estimated 230 cycles), then a release
+       fence. The fence waits for the load's data and, by the same estimate,
+       completes about 215 cycles after its last store acknowledgment. Under
+       streaming acknowledgments it also waits for the age bound, because
+       crossbar responses outrank fence completions at the CU port.
      - target miss
      - The per-warp counters count stores and atomics only. Loads order a
        release by crossbar grant, so a release waits only for an older load
@@ -77,15 +78,15 @@ Findings on the first plan
        and atomic A2 to S takes its operand from the sector held for A1. A2
        writes back the old bytes, and the acknowledged store is lost. As
        written, the line hazard also made A2 replay whenever A1 was in
-       flight, which gives about 0.17 atomics a cycle.
+       flight, which we estimated at about 0.17 atomics a cycle.
      - data corruption, target miss
      - Forward only from an atomic in P4 or P5 of the same sector, otherwise
        read the array. Same-sector atomics are exempt from the line hazard.
      - ``test_dr05_atomic_forwarding``, ``test_target_hot_atomics``
    * - 6
      - The forwarding loop through the sector register, word multiplexer,
-       plain FP32 adder (about 4.3 ns), result multiplexer and merge took
-       about 4.9 ns against 3.125 ns.
+       plain FP32 adder (an estimated 4.3 ns), result multiplexer and merge
+       was estimated at about 4.9 ns against 3.125 ns.
      - timing
      - One-word loop register, dual-path FP32 adder with compound rounding,
        merge after the loop. The ALU is synthesized alone first.
@@ -129,9 +130,10 @@ Findings on the first plan
        window traffic.
      - ``test_dr10_window_move``
    * - 11
-     - The replay queue, where every load miss waits, was unsized. At 85%
-       port busy a bank needs 23 lines in flight for about 215 cycles, and a
-       16-entry queue gives 48% in the streaming case.
+     - The replay queue, where every load miss waits, was unsized. We
+       estimated that at 85% port busy a bank needs 23 lines in flight for
+       about 215 cycles, and that a 16-entry queue gives 48% in the streaming
+       case.
      - target miss, area
      - At least 48 descriptors a bank, and store and atomic payloads in a
        separate small buffer.
@@ -173,13 +175,13 @@ The protocol models found one more fault, which no reading had reported.
      - The ``scope_acq_loads`` model run and
        ``test_mp_acquire_fence_older_load``
 
-Cases from a second reading of the plan
----------------------------------------
+Cases from a second reading of the architecture
+-----------------------------------------------
 
-Each case below held for the plan as written. The rule that fixes it is stated
-in the architecture description, and the protocol models show the first five
-failing under the plan's rule and passing under the fix (see the protocol
-model note).
+Each case below held for the architecture as first written. The rule that
+fixes it is stated in the architecture description, and the protocol models
+show the first five failing under the first architecture's rule and passing
+under the fix (see the protocol model note).
 
 .. list-table::
    :header-rows: 1
@@ -247,18 +249,19 @@ model note).
 Review of the later changes
 ---------------------------
 
-Four changes made after the plan were reviewed against the requirements and
-the design notes as they describe them: the fence register of the request
-checker, the express pick of the scope engine with its budget, the clear pass
-of parked releases, and the split of the L2 MSHR file and of the bank
-pipeline into modules. The text read was the L1 tile note, the scope engine
-note, the interface specification (Where requests meet), the L2 miss
-handling note and the L2 bank pipeline note. The RTL was not read and nothing
-was simulated, so each case below fails as the notes describe the design. In
-the fence cases, t is the cycle in which the fence's last older store
-acknowledgment is on the CU port, a fence picked in cycle x reaches the CU in
-cycle x + 2 unless the slot refuses it, and the target is an answer by t + 4
-(the requirements, Targets).
+Four later changes to the architecture were reviewed against the
+requirements and the design notes as they describe them: the fence register
+of the request checker, the express pick of the scope engine with its budget,
+the clear pass of parked releases, and the split of the L2 MSHR file and of
+the bank pipeline into modules. The text read was the L1 tile note, the
+scope engine note, the interface specification (Where requests meet), the L2
+miss handling note and the L2 bank pipeline note. The RTL was read only to
+check the fix of C7 (``rl_l2_pipe_stage`` and ``rl_l2_mshr_fill``), and
+nothing was simulated. Each case below therefore fails as the notes describe
+the design. In the fence cases, t is the cycle in which the fence's last
+older store acknowledgment is on the CU port, a fence picked in cycle x
+reaches the CU in cycle x + 2 unless the slot refuses it, and the target is an
+answer by t + 4 (the requirements, Targets).
 
 .. list-table::
    :header-rows: 1
@@ -303,7 +306,7 @@ cycle x + 2 unless the slot refuses it, and the target is an answer by t + 4
      - Not fixed. The register should not be offered while the engine would
        stall its fence, which needs the slot state of the fence's warp in
        the checker.
-     - No test yet.
+     - No test measures it.
    * - C3
      - A release fence accepted at t, the cycle of its own last
        acknowledgment, is offered to the engine at t + 1, because the select
@@ -381,8 +384,8 @@ cycle x + 2 unless the slot refuses it, and the target is an answer by t + 4
      - Not fixed. The turn of the error beat would need to leave the express
        pick alone, and the bound on the error beat's wait would then need
        restating.
-     - No test yet. ``test_response_fairness`` runs error beats beside fence
-       answers but does not measure fence latency.
+     - No test measures it. ``test_response_fairness`` runs error beats
+       beside fence answers but does not measure fence latency.
    * - C7
      - The L2 miss handling note starts the read-out of a line when the fill
        output register is empty or being accepted, lets a line start every

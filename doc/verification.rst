@@ -233,7 +233,7 @@ cycle after reset, and an idle host port and APB accesses of one access cycle.
 ``test_dr01_stale_mshr_replay``, ``test_dr02_fill_error_not_installed`` and
 ``test_dr08_victim_in_use`` reproduce design-review findings 1, 2 and 8, as
 every ``test_drNN`` test does for its finding (Design review, Findings on the
-first plan).
+first architecture).
 
 Three random tests send 20,000 requests each (loads of every scope, stores
 with random sector and byte masks, fences, atomics and malformed requests)
