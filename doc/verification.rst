@@ -662,16 +662,16 @@ no label, or when a suite fails (a listed known failure does not).
 ==========================================  ======================  ====================
 Build                                       Lines                   Branches
 ==========================================  ======================  ====================
-Every unit suite and the top-level suite    3,119 of 3,123 (99.9%)  959 of 961 (99.8%)
+Every unit suite and the top-level suite    3,350 of 3,354 (99.9%)  1,025 of 1,027 (99.8%)
 ==========================================  ======================  ====================
 
-These figures are from a run of ``make coverage`` in which two top-level tests
-(``test_random_seed2`` and ``test_dr07_scrub_priority``) and two ``sys`` unit
-tests failed, so the target exited with an error and the data of those tests
-ends where they stopped. They have not been re-measured in a passing run. In
-that run the uncovered lines were in ``rl_l2_pipe_replay`` (lines 145 to 151),
-which wake a replay entry whose MSHR installs in the cycle of the entry's
-update or the cycle before.
+These figures are from the ``make coverage`` step of the two-core run of
+``bash .ci/run`` under Measured times, in which every unit test and every
+top-level test passed except the listed known failure
+``test_target_fence_latency_warps``, whose data counts as well. The
+uncovered lines are in ``rl_l2_pipe_replay`` (lines 148, 149, 152 and 153,
+and the two ``if`` branches above them), which wake a replay entry whose
+MSHR installs in the cycle of the entry's update or the cycle before.
 
 ``dv/coverage/exclusions.tsv`` lists code that no test can reach, a row each
 with the file, a line range (``N`` or ``N-M``) or one branch (``N:kind``) and

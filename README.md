@@ -174,12 +174,12 @@ its test is a listed known failure.
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | L2 hit bandwidth, four-sector bypass loads to resident lines, 20,000 cycles | at least 80% of 256 B/cycle | 90.8% | `make test` (`test_target_hit_bandwidth`) |
-| Miss streaming, 1 MiB read, 200-cycle memory, worse DRAM port data-busy | at least 85% | 100% | `make test` (`test_dr11_streaming_misses`) |
-| Hot-address FP32 atomic adds from four ports to one address | at least 0.9 atomics/cycle | 1.000 | `make test` (`test_target_hot_atomics`) |
-| Fence latency, one warp releasing at a time, ports at least 75% busy | at most 4 cycles | 4 cycles | `make test` (`test_target_fence_latency`) |
+| Miss streaming, 1 MiB read, 200-cycle memory, worse DRAM port R data-busy from its first R beat to its last | at least 85% | 100% | `make test` (`test_dr11_streaming_misses`) |
+| Hot-address relaxed FP32 adds from four ports to one word of a DRAM line | at least 0.9 atomics/cycle | 1.000 | `make test` (`test_target_hot_atomics`) |
+| Release fence latency, warps 0 to 11 of each CU each releasing after its own one-word stores, response ports at least 75% busy | at most 4 cycles | 4 cycles | `make test` (`test_target_fence_latency`) |
 | Fence latency, several warps of one CU releasing together | at most 4 cycles | 12 cycles worst of 2,802 trials, 11 above 4 (known failure) | `make test` (`test_target_fence_latency_warps`) |
-| RTL line and branch coverage, unit and top-level suites, with the cover points of the test plan | at least 90% each, every cover point hit | 99.9% of lines, 99.8% of branches, 15 of 15 cover points (3 exclusions with reasons in `dv/coverage/exclusions.tsv`) | `make coverage` |
-| SymbiYosys proofs and covers | every one passes | 27 of 27 proofs and covers pass (`scope_fair` in 132 s on two cores, 893 s alone on a loaded core) | `make formal` |
+| RTL line and branch coverage, unit and top-level suites, with the cover points of the verification note | at least 90% each, every cover point hit | 3,350 of 3,354 lines (99.9%), 1,025 of 1,027 branches (99.8%), 15 of 15 cover points (3 exclusions with reasons in `dv/coverage/exclusions.tsv`) | `make coverage` |
+| SymbiYosys proofs and covers | every one passes | 27 of 27 pass: 14 unbounded proofs, 3 bounded (depths 13, 32 and 64), 10 covers (longest `scope_fair`, 423 s) | `make formal` |
 | Planted faults | each caught, at most two waived | 38 rows: 34 caught, 2 waived, 2 proved equivalent | `make mutants` |
 | `bash .ci/run` on a clean clone, two cores (`taskset -c 0,1`, `JOBS=2`), other jobs on the other cores | under 120 minutes in CI | 28.7 minutes, on the sources with the fence changes of the tile | `.ci/run` |
 | `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 156,518, 28, +639 ps (scope engine, no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
@@ -342,6 +342,11 @@ Proofs and planted faults:
   set bits, and its port model answers at most two bursts a read ID, which
   only `l2_mshr_bursts` and the simulation assertions `a_ar_live` and
   `a_host_ar_live` check.
+- No test reaches the replay queue's wake-up of an entry whose MSHR installs
+  in the cycle of the entry's update or the cycle before (four lines and two
+  branches of `rl_l2_pipe_replay`, the only uncovered code in `make
+  coverage`), and the replay proof (`l2_pipe_replay`) checks order and that
+  no entry is lost or duplicated, not that a waiting entry is woken.
 - Neither MSHR proof shows progress, so a fill or replay that never comes is
   not caught by them.
 - The scope engine's completion bound (11 cycles) is proved only to depth 32
