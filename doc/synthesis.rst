@@ -788,11 +788,9 @@ when either is missing. The verification document describes the checks
 (Netlist checks). The target runs outside CI, and the netlists stay in the
 build folders.
 
-The latest run took the netlists of the ``rl_l1`` and ``rl_l2_bank`` rows of
-Units alone, on the same sources, with ``JOBS=2``, and all four checks
-passed. Both netlists came out of reset with every control output known, and
-``test_l1_hit_miss`` and ``test_random_seed1`` passed with both in place (see
-Verification, Netlist checks, for the figures of the run).
+The run on the release sources took the netlists of the ``rl_l1`` and
+``rl_l2_bank`` rows of Units alone, with ``JOBS=2``, and all four checks
+passed (see Verification, Netlist checks, for the figures of the run).
 
 Results
 -------
