@@ -800,11 +800,11 @@ Whole top
 
 ``make synth`` (``SYN_DESIGN=rl_top``) synthesizes all four tiles, the
 crossbar, the four banks, both port multiplexers, the system unit and the
-register block in one Yosys run with ``SYNTH_HIERARCHICAL``. The latest run
-took the sources with the pipeline seams of the tile and the bank, before the
-fence register of the request checker and the express pick of the scope
-engine. It took 2 h 29 min on an 8-core machine shared with layouts, at most
-6.2 GB, and has no failing endpoint.
+register block in one Yosys run with ``SYNTH_HIERARCHICAL``. Every unit is an
+instance of the whole top here, so its ports see the real neighbor logic and
+only the top's own ports carry the budgets above. The run on the release
+sources took 2 h 40 min on an 8-core machine shared with layout runs, at most
+6.3 GB, and has no failing endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -814,17 +814,17 @@ engine. It took 2 h 29 min on an 8-core machine shared with layouts, at most
      - Macros
      - Worst setup slack (ps)
    * - Tiles ``g_tile[0..3].u_l1``
-     - 147,582 to 149,078 each
+     - 153,050 to 156,265 each
      - 28 each
-     - +590.5 to +693.1 (scope engine counters)
+     - +625.1 to +675.9 (scope engine, express warp register)
    * - Crossbar ``u_xbar``
-     - 525,910
+     - 526,822
      - 0
-     - +1,471.1
+     - +1,489.5
    * - Banks ``g_bank[0..3].u_bank``
-     - 217,400 to 219,204 each
+     - 217,834 to 219,925 each
      - 39 each
-     - +788.1 to +878.8 (MSHR table)
+     - +792.9 to +874.2 (MSHR table)
    * - Port multiplexers ``g_dram[0..1].u_mux``
      - 3,261 and 3,191
      - 0
@@ -838,154 +838,22 @@ engine. It took 2 h 29 min on an 8-core machine shared with layouts, at most
      - 0
      - +1,611.6
    * - ``rl_top``
-     - 2,018,435
+     - 2,048,588
      - 268
-     - +590.5
+     - +625.1
 
-The output ports have +1,744.0 ps. The tile with the fence changes was
-synthesized alone afterwards (156,518 cells, +639.2 ps, see Units alone), but
-the whole top was not run again.
+The output ports have +1,743.8 ps and the top's own registers +2,419.5 ps.
+The four tiles differ by a few thousand cells because every instance is a
+module of its own and ABC maps each one separately.
 
-The run before it took the design with the system-scope unit and the fixes of
-the MSHR file described below, but before the clear pass of parked releases in
-the tile, the split of the L2 MSHR file and the shared AXI multiplexer of the
-DRAM and host ports. It took 2 h 47 min on a loaded 8-core machine, at most
-6.2 GB, and has no failing endpoint.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (instance)
-     - Cells
-     - Macros
-     - Worst setup slack (ps)
-   * - Tiles ``g_tile[0..3].u_l1``
-     - 144,676 to 147,949 each
-     - 28 each
-     - +634.6 to +713.4 (scope engine)
-   * - Crossbar ``u_xbar``
-     - 524,953
-     - 0
-     - +1,432.6
-   * - Banks ``g_bank[0..3].u_bank``
-     - 217,363 to 218,298 each
-     - 39 each
-     - +793.1 to +890.4 (MSHR file)
-   * - Port multiplexers ``g_dram[0..1].u_mux``
-     - 3,259 and 3,192
-     - 0
-     - +1,880.6 and +1,907.1
-   * - System unit ``u_sys``
-     - 5,794
-     - 0
-     - +1,819.6
-   * - Register block ``u_csr``
-     - 8,678
-     - 0
-     - +1,611.6
-   * - ``rl_top``
-     - 2,004,946
-     - 268
-     - +634.6
-
-The output ports have +1,777.8 ps. After this run the tile and the bank were
-synthesized alone with the later changes, both with no failing endpoint. The
-bank with the MSHR split is 219,015 cells with +609.3 ps (``make synth
-SYN_DESIGN=rl_l2_bank``). The tile was 144,612 cells with +644.0 ps after the
-clear pass of parked releases, 146,607 cells with +631.1 ps after the
-round-robin picks of the scope engine, and is 147,371 cells with +611.3 ps
-with the turns of fence answers and response beats at the CU port (``make
-synth SYN_DESIGN=rl_l1``). With the pipeline seams it was 147,932 cells with
-+629.0 ps, and with the fence register of the request checker and the express
-pick of the scope engine it is 156,518 cells with +639.2 ps (see Units
-alone). Its worst path still runs from the request
-checker into the scope engine's acknowledgment counters, and the engine with
-its order and parking tables is 59,290 cells.
-
-The run before it took the design without the system-scope unit. On a shared 8-core machine Yosys took
-1 h 14 min and at most 3.7 GB, and OpenSTA in ``syn/report.py`` took about
-5 min and at most 5.7 GB. The full-size design therefore needs no cheaper
-route, such as synthesizing the units one by one. Every unit is an instance of the whole top here, so its ports see the
-real neighbor logic and only the top's own ports carry the budgets above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (instance)
-     - Cells
-     - Macros
-     - Worst setup slack (ps)
-   * - Tiles ``g_tile[0..3].u_l1``
-     - 145,636 to 146,757 each
-     - 28 each
-     - +627.9 to +683.5
-   * - Crossbar ``u_xbar``
-     - 513,665
-     - 0
-     - +1,457.7
-   * - Banks ``g_bank[0..3].u_bank``
-     - 185,886 to 186,720 each
-     - 39 each
-     - -29,731.2 to -12,292.1
-   * - Port multiplexers ``g_dram[0..1].u_mux``
-     - 3,225 and 3,184
-     - 0
-     - +1,912.0 and +1,929.7
-   * - Register block ``u_csr``
-     - 8,678
-     - 0
-     - +1,611.6
-   * - ``rl_top``
-     - 1,858,706
-     - 268
-     - -29,731.2 (total -21,787,496)
-
-The four tiles differ by a few hundred cells because every instance is a
-module of its own and ABC maps each one separately. The output ports have
-+1,832.6 ps.
-
-Every one of the 2,176 failing endpoints is in a bank's MSHR file
-(``rl_l2_mshr``), and every worst path starts at the read-data register of a
-port multiplexer.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Endpoints
-     - Slack (ps)
-   * - ``g_dram[0].u_mux`` ``o_r[260]``
-     - ``g_bank[1].u_bank.u_mshr``, fill RAM ``wmask_in``
-     - 512
-     - -29,731.2 to -5,726.0
-   * - ``g_dram[1].u_mux`` ``o_r[259]``
-     - ``g_bank[2].u_bank.u_mshr``, fill RAM ``wmask_in``
-     - 512
-     - -16,676.7 to -1,619.8
-   * - ``g_dram[1].u_mux`` ``o_r[259]``
-     - ``g_bank[3].u_bank.u_mshr``, fill RAM ``wmask_in``
-     - 512
-     - -16,667.2 to -1,610.4
-   * - ``g_dram[0].u_mux`` ``o_r[259]``
-     - ``g_bank[0].u_bank.u_mshr``, fill RAM ``wmask_in`` (512) and
-       ``state_r`` (128)
-     - 640
-     - -12,292.1 to -198.2
-
-Bits 259 and 260 of the read channel are the low bits of the AXI ID, which
-selects the MSHR entry. The worst path reads that entry's beat sector through
-about seven cells (about 600 ps) and then drives the write mask of the fill
-RAM, where one NAND2 has a fanout of 257 and one inverter a fanout of 256.
-Those two stages take the rest of the 32.8 ns. The mask is uniform over each
-256-bit sector of the RAM row, so the fill RAM could be split into one
-``rl_ram_1r1w`` per sector with a write enable each and an all-ones mask,
-which takes the wide net away without adding a cycle. The 128 ``state_r``
-endpoints of bank 0 (worst -1,472.0 ps) come the same way, through about
-500 ps of logic and then one buffer with a fanout of 261 that takes 2.8 ns.
-Both are single nets that placement would buffer, and the logic in front of
-them is short, so neither is a deep path. The MSHR file has been changed since (see L2 bank below).
-``make synth`` prints the list of every failing endpoint.
+An earlier whole-top run, before the bank's MSHR file was split into its
+table, read side and fill storage, had 2,176 failing endpoints, every one in
+a bank's MSHR file. The worst paths started at the read data register of a
+port multiplexer, whose ID bits select the MSHR entry, and ended at the write
+mask of the fill RAM through one NAND2 with a fanout of 257 (-29,731.2 ps).
+The fill storage now has one RAM per sector column, written with an
+all-ones mask under a write enable of its own, which took that net away
+(L2 MSHR file note, Fill storage and hand-over).
 
 Units alone
 ~~~~~~~~~~~

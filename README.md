@@ -187,7 +187,7 @@ its test is a listed known failure.
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
 | `rl_mem_mux` synthesized alone | 3.125 ns clock | 3,260, 0, +1,032 ps | `make synth SYN_DESIGN=rl_mem_mux` |
 | Atomic ALU alone, worst setup slack (forwarding loop) | 3.125 ns clock | 9,112 cells, +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
-| Whole top: cells, macros, worst setup slack | 3.125 ns clock | 2,018,435, 268, +590 ps (tile scope engine, no failing endpoint), on the sources before the fence changes of the tile | `make synth` |
+| Whole top: cells, macros, worst setup slack | 3.125 ns clock | 2,048,588, 268, +625 ps (tile scope engine, no failing endpoint) | `make synth` |
 | Netlist checks: tile and bank netlists out of reset from unknown state in Icarus, and two top-level tests with both netlists | every check passes | 4 of 4 pass | `make netlist` |
 
 Synthesis figures are before placement, with no wire delay.
@@ -237,7 +237,6 @@ Release sign-off:
   budgets, not end to end with wires. End-to-end paths of the tile and the
   bank are timed only before placement (`make synth SYN_DESIGN=rl_l1`,
   `SYN_DESIGN=rl_l2_bank`).
-- The whole top was synthesized (`make synth`, no failing endpoint) before the fence register and express pick of the tile. The tile with them was synthesized alone with no failing endpoint, but the whole top was not run again.
 - `scope_fair` took longer than the 600 s limit of a proof in the last
   `.ci/run` below, because the express pick's budget makes the scope engine's
   fairness proof larger. The limit is now 1,800 s (`FORMAL_TIMEOUT`). Run alone on one loaded core, `scope_fair` passed in 893 s.
