@@ -853,7 +853,7 @@ port multiplexer, whose ID bits select the MSHR entry, and ended at the write
 mask of the fill RAM through one NAND2 with a fanout of 257 (-29,731.2 ps).
 The fill storage now has one RAM per sector column, written with an
 all-ones mask under a write enable of its own, which took that net away
-(L2 MSHR file note, Fill storage and hand-over).
+(L2 miss handling, Fill storage and hand-over).
 
 Units alone
 ~~~~~~~~~~~
@@ -861,8 +861,9 @@ Units alone
 Each row below is ``make synth SYN_DESIGN=<unit>`` at the slow corner before
 placement, with the unit's ports constrained as if they were the ports of the
 top. Like every synthesis figure here, the slack covers setup at register and
-macro data pins and at the output ports. Hold is timed only in layout. No
-unit has a failing endpoint.
+macro data pins and at the output ports. Hold is timed only in layout. Every
+row is from a run on the release sources, and no unit has a failing
+endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -900,7 +901,8 @@ the FP32 adder into the result register, with 35 cells. All three worst paths
 start at an input with the 30 % input delay. The atomic ALU's loop from the
 result register back to itself has +1,453.5 ps. ``syn/report.py`` does not
 report that loop, so it was read with OpenSTA by hand from the netlist and SDC
-of the same run (see Atomic ALU, Timing).
+of an earlier run of the same sources, which had the same cells and worst
+slack (see Atomic ALU, Timing).
 
 In the tile the worst path runs from a register of the request checker
 through 40 cells into the scope engine's acknowledgment counters. In the bank
