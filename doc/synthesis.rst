@@ -277,12 +277,24 @@ the core 1 µm inside it (``CORE_AREA``) instead of ``CORE_UTILIZATION``.
      - The four of the data array, placed by ``syn/rl_l1_data_macros.tcl``
      - Global routing failed at 40 % with the macros of the automatic
        placement (see Layout runs)
+   * - ``rl_l2_pipe_data``
+     - 205 x 205
+     - The four data columns and the byte-valid array, placed by
+       ``syn/rl_l2_pipe_data_macros.tcl``
+     - The automatic placement put the macros along the bottom edge under
+       the ports, one data column with its 523 pins 4 µm from the back of
+       the next
+   * - ``rl_l1_fill``
+     - 70 x 70
+     - None
+     - The 2,268 port bits need more than the 2,220 pin positions of the die
+       at 40 % utilization (55 µm a side)
 
-The three scripts place macros as back-to-back pairs, one as placed (R0) and
+The four scripts place macros as back-to-back pairs, one as placed (R0) and
 one mirrored (MY) on its right, so that both pin edges of a pair face outwards
 into a channel of standard cells. A fakeregfile_64x64 is 8.36 x 28 µm with its
 208 signal pins on its left edge in R0, and a fakeram7_256x256 is 33.25 x
-84 µm with its 523 signal pins on its left edge. In all three blocks every pin
+84 µm with its 523 signal pins on its left edge. In ``rl_scope``, ``rl_l2_pipe_stage`` and ``rl_l1_data`` every pin
 edge faces at least 12 µm of standard cells and every macro stands at least
 12 µm inside the core's edge, so no port sits over a macro. Each script fails
 if the block has another number of macros than it places.
@@ -298,6 +310,10 @@ if the block has another number of macros than it places.
 * ``rl_l1_data`` has two pairs stacked in one column, from 15 µm and 111 µm
   up, with the left edge of each pair at 31 µm, so that each pin edge faces a
   channel of about 30 µm.
+* ``rl_l2_pipe_data`` has its four data columns as two pairs stacked in one
+  column, from 15 µm and 106 µm up with the left edge of each pair at 35 µm,
+  and the byte-valid array at 150 µm from the left and 106 µm up in R0, so
+  that its pins face the wide channel to the right of the lower pair.
 
 Layout sizes
 ~~~~~~~~~~~~
@@ -548,18 +564,24 @@ Layout runs
 ~~~~~~~~~~~
 
 Every figure below is from ``make pnr PNR_DESIGN=<block>`` on a machine with
-24 GiB, with ``PNR_CORES=6`` for ``rl_l2_wt``, ``rl_l2_mshr`` and
-``rl_l1_check`` and ``PNR_CORES=2`` for the others. Cells after synthesis are those
-of the block synthesized alone in its run, and cells in the layout add the
-buffers and resized cells of placement, clock tree and timing repair, without
-taps and fillers. Slack is the flow's own at the end of the run, with
-parasitics extracted from the routed layout. The run time is the sum of the
-flow's steps, and the memory the peak of the largest step.
+eight cores and 24 GiB, shared with other layouts and builds, with
+two to six cores each (``PNR_CORES``). Cells after synthesis
+are those of the block synthesized alone in its run, with its macros, and
+cells in the layout add the buffers and resized cells of placement, clock
+tree and timing repair, without taps and fillers. Slack is the flow's own at
+the end of the run, with parasitics extracted from the routed layout, and the
+re-timed hold is that of Reading the layout reports. The run time is the wall
+time of the run, and the memory the peak of its largest step. Runs on the
+release sources are marked so. The others were made on earlier sources whose
+RTL of the block, packages, SDC and clock tree script are those of the
+release. They were not repeated on the release sources, because the machine
+could not hold them beside the larger blocks.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
+     - Sources
      - Cells after synthesis
      - Cells in the layout
      - Macros
@@ -567,29 +589,10 @@ flow's steps, and the memory the peak of the largest step.
      - Signal nets routed
      - Router DRC violations
      - Worst setup slack WC / BC (ps)
-     - Worst hold slack WC / BC (ps)
+     - Worst hold slack WC / BC (ps), re-timed
      - Run time, peak memory (GiB)
-   * - ``rl_l2_wt``
-     - 16,306
-     - 18,490
-     - 0
-     - 5,777 (44.4 %)
-     - 19,458 of 19,458
-     - 0
-     - +940.4 / +1,103.8
-     - +39.7 / +51.4
-     - 26 min, 6.6
-   * - ``rl_l2_mshr``
-     - 34,713
-     - 38,346
-     - 8
-     - 17,304 (42.6 %)
-     - 39,952 of 39,952
-     - 0
-     - +472.6 / +900.1
-     - +59.7 / +20.1
-     - 115 min, 14.5
    * - ``rl_l2_pipe_front``
+     - earlier, same block RTL
      - 2,574
      - 3,352
      - 0
@@ -597,19 +600,21 @@ flow's steps, and the memory the peak of the largest step.
      - 4,558 of 4,558
      - 0
      - +327.0 / +837.4
-     - +119.8 / +43.3
+     - +119.8 / +43.3, the same
      - 28 min, 5.8
-   * - ``rl_scope``
-     - 12,649
-     - 15,138
-     - 10
-     - 11,629 (35.5 %)
-     - 16,807 of 16,807
+   * - ``rl_l2_pipe_replay``
+     - release
+     - 7,904
+     - 7,691
      - 0
-     - +385.7 / +821.5
-     - +48.2 / +19.7
-     - 48 min, 5.8
+     - 2,752.1 (41.0 %)
+     - 7,726 of 7,726
+     - 0
+     - +103.5 / +688.1
+     - +102.9 / +50.7, the same
+     - 34 min, 3.4
    * - ``rl_l2_pipe_stage``
+     - earlier, same block RTL
      - 5,824
      - 10,995
      - 11
@@ -617,39 +622,10 @@ flow's steps, and the memory the peak of the largest step.
      - 12,580 of 12,580
      - 0
      - +693.9 / +990.7
-     - +49.3 / +3.9
+     - +49.3 / +3.9, the same
      - 36 min, 6.2
-   * - ``rl_l1_rsp``
-     - 24,239
-     - 25,803
-     - 0
-     - 8,652 (43.0 %)
-     - 27,397 of 27,397
-     - 0
-     - +946.2 / +1,100.0
-     - +95.1 / +51.4
-     - 166 min, 7.4
-   * - ``rl_l1_xreq``
-     - 6,536
-     - 7,459
-     - 0
-     - 2,370 (43.7 %)
-     - 7,990 of 7,990
-     - 0
-     - +970.1 / +1,118.4
-     - +103.9 / +51.5
-     - 50 min, 2.4
-   * - ``rl_l1_data``
-     - 88
-     - 2,214
-     - 4
-     - 26,596 (42.6 %)
-     - 4,285 of 4,285
-     - 0
-     - +1,776.0 / +1,834.8
-     - +88.4 / +103.4
-     - 44 min, 5.8
    * - ``rl_l1_check``
+     - earlier, same block RTL
      - 14,507
      - 14,665
      - 0
@@ -657,22 +633,73 @@ flow's steps, and the memory the peak of the largest step.
      - 15,030 of 15,030
      - 0
      - +1,025.9 / +1,176.4
-     - +92.7 / +51.1
+     - +92.7 / +51.1, +90.5 / +51.1
      - 57 min, 4.6
+   * - ``rl_scope``
+     - release
+     - 13,270
+     - 15,869
+     - 10
+     - 11,629.0 (36.3 %)
+     - 17,523 of 17,523
+     - 0
+     - +392.5 / +833.0
+     - +39.0 / +48.9, the same
+     - 198 min, 6.4
+   * - ``rl_l1_fill``
+     - release
+     - 7,820
+     - 9,198
+     - 0
+     - 4,603.8 (27.2 %)
+     - 9,702 of 9,702
+     - 0
+     - +529.5 / +898.2
+     - +104.0 / +51.6, the same
+     - 75 min, 4.5
+   * - ``rl_l1_rsp``
+     - earlier, same block RTL
+     - 24,239
+     - 25,803
+     - 0
+     - 8,652 (43.0 %)
+     - 27,397 of 27,397
+     - 0
+     - +946.2 / +1,100.0
+     - +95.1 / +51.4, +87.0 / +51.4
+     - 166 min, 7.4
+   * - ``rl_l1_xreq``
+     - earlier, same block RTL
+     - 6,536
+     - 7,459
+     - 0
+     - 2,370 (43.7 %)
+     - 7,990 of 7,990
+     - 0
+     - +970.1 / +1,118.4
+     - +103.9 / +51.5, the same
+     - 50 min, 2.4
+   * - ``rl_l1_data``
+     - earlier, same block RTL
+     - 88
+     - 2,214
+     - 4
+     - 26,596 (42.6 %)
+     - 4,285 of 4,285
+     - 0
+     - +1,776.0 / +1,834.8
+     - +88.4 / +103.4, +77.8 / +92.8
+     - 44 min, 5.8
 
-Every block in the table has every net routed, no router DRC violation and no
-negative setup or hold slack at either corner, with the reset timed like any
-other input. ``rl_l2_pipe_front``, ``rl_l2_pipe_stage``, ``rl_l1_rsp``,
-``rl_l1_xreq``, ``rl_l1_data`` and ``rl_l1_check`` pass ``make pnr`` as it
-stands, hold
-re-timed with the routed latency included. ``rl_scope`` passed on the tile
-before the fence register and express pick, and its run on the current tile
-had not finished detailed routing when these figures were taken, nor had
-that of ``rl_l2_pipe_decide``. ``rl_l2_mshr`` and
-``rl_l2_pipe_input`` were stopped in detailed routing, ``rl_l1_lookup`` at the
-start of it and ``rl_l2_pipe_replay`` in global routing, to leave memory and
-cores for the smaller blocks. ``rl_l2_pipe_data``, ``rl_l1_mshr`` and
-``rl_l1_fill`` have not been laid out.
+Every block in the table passes ``make pnr``: every net routed, no router
+DRC violation and no negative setup or hold slack at either corner, also
+with the routed input latency, and with the reset timed like any other input.
+
+``rl_scope`` passes on the release sources with the floorplan of Layout, in
+198 minutes, most of them in detailed routing while the machine swapped under
+other layouts. Its inputs were given 103.0 ps after the clock tree, the routed
+tree has 106.3 ps at the least, and the re-timed hold is the flow's own.
+
 
 ``rl_l1_rsp`` had its inputs given 112.0 ps after the clock tree and a routed
 tree of 103.9 ps at the least, so its re-timed hold is +87.0 ps at the slow
@@ -682,89 +709,121 @@ which is most of its run time. ``rl_l1_data`` failed global routing with the
 automatic macro placement (total overflow 7,415, 5,282 of it on M6) and
 passes with the floorplan of Layout. Its re-timed hold is +77.8 ps and
 +92.8 ps with the routed 76.3 ps on its inputs. Its cells after synthesis are
-the column multiplexers and the four macros. ``rl_l2_wt`` was laid out before the inputs' earliest change took the clock
-tree latency (see Constraints), with 156.25 ps, which asks more of its hold
-repair than the present setting. Its work folder therefore has no
-``4_rl_io_latency.rpt``, and its figures were read by ``syn/pnr_report.py``
-before it checked that latency. ``rl_l1_check`` was laid out again on the
-current tile, with its fence register, and passes ``make pnr`` (re-timed hold
-+90.5 ps and +51.1 ps with the routed 84.8 ps on its inputs).
+the column multiplexers and the four macros. ``rl_l1_check`` has its re-timed
+hold at +90.5 ps and +51.1 ps with the routed 84.8 ps on its inputs.
 
-``rl_l2_pipe_front`` passes ``make pnr`` with the re-timed hold of
-Constraints. Its inputs were given 26.0 ps after the clock tree (three
+``rl_l2_pipe_front`` had its inputs given 26.0 ps after the clock tree (three
 quarters of 35.3 ps), and the routed tree has 33.0 ps at the least, so the
-re-timed hold is +119.8 ps at the slow corner and +43.3 ps at the fast one,
-the flow's own figures. The hold repair after its clock tree found no
+re-timed hold is the flow's own. The hold repair after its clock tree found no
 violation. Its core is nearly empty because of its ports (see Layout), and
 detailed routing took 20 of its 28 minutes and the peak memory of the run.
+``rl_l2_pipe_stage`` had its inputs given 122.0 ps (three quarters of
+163.8 ps), and the routed tree has 127.1 ps at the least. The hold repair
+after its clock tree added 1,309 buffers for 882 endpoints, which is most of
+the growth from synthesis to layout. ``rl_l2_pipe_replay`` had its inputs
+given 66.0 ps and a routed tree of 67.4 ps at the least, and ``rl_l1_fill``
+76.0 ps and 80.4 ps, so the re-timed hold of both is the flow's own.
 
-``rl_l2_mshr`` was laid out before the final report step timed hold again.
-Its inputs were given 149.0 ps of clock latency after the clock tree (three
-quarters of 199.0 ps), and the smallest latency of the routed tree is
-145.7 ps, so ``syn/pnr_report.py`` as it was then rejected it by 3.3 ps. Its
-worst hold slack is +20.1 ps at the fast corner, but its hold with 145.7 ps
-on the inputs has not been timed, and its work folder has no re-timed lines,
-so it still fails ``make pnr`` until it is run again. Its worst setup slack
-is +472.6 ps at the slow corner. The hold repair
-after its clock tree added 1,935 buffers for 2,923 endpoints, most of them in
-the write-back buffer and the host read queue, which take whole lines and
-beats from their ports. ``rl_l2_wt`` added 1,253 buffers for 2,706 endpoints
-and ``rl_l1_check`` 91 for 163 in the same step. The run times are sums of the
-flow's steps on a machine shared with other builds, and ``rl_l2_mshr`` spent
-85 minutes and 14.5 GiB in detailed routing.
+Seven blocks have no passing layout. The table gives how far each run came
+and the best figures.
 
-``rl_scope`` passes ``make pnr`` with the floorplan of its own described
-under Layout. Its cells after synthesis leave out the ten macros (12,659 cells
-with them). Its inputs were given 103.0 ps after the clock tree (three
-quarters of 137.8 ps), the routed tree has 105.4 ps at the least, and the
-re-timed hold is the flow's own, +48.2 ps at the slow corner and +19.7 ps at
-the fast one. The hold repair after its clock tree added 14 buffers for 14
-endpoints. Detailed routing took 38 of its 48 minutes, while the machine was
-swapping under other layouts.
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Runs
+   * - ``rl_l2_mshr``
+     - 34,713
+     - The first run stopped in the hold repair after the clock tree, at the
+       flow's buffer limit. The second routed clean on earlier sources (see
+       Earlier runs) but failed the input latency check by 3.3 ps. The run
+       on the release sources reached detailed routing (half of its first
+       iteration, 9.8 GB) and was stopped to give its memory to the smaller
+       blocks.
+   * - ``rl_l2_wt``
+     - 16,306
+     - Routed clean on earlier sources before the inputs took the clock tree
+       latency (see Earlier runs). The run on the release sources was in
+       detailed routing when these figures were taken.
+   * - ``rl_l2_pipe_input``
+     - 38,017
+     - Stopped in detailed routing in every run, the last on the release
+       sources at a fifth of its first iteration, to give its memory to the
+       smaller blocks. Global routing had no overflow.
+   * - ``rl_l2_pipe_decide``
+     - 10,580
+     - The run on the release sources was in detailed routing when these
+       figures were taken, with 179 violations left after its fourth
+       iteration (8,417 after the first).
+   * - ``rl_l2_pipe_data``
+     - 33,890
+     - The first run, on the release sources with the floorplan of Layout,
+       was in detailed routing when these figures were taken.
+   * - ``rl_l1_lookup``
+     - 16,568
+     - An earlier run was stopped at the start of detailed routing. The run
+       on the release sources was in detailed routing when these figures
+       were taken.
+   * - ``rl_l1_mshr``
+     - 7,785
+     - The first run, on the release sources, was in detailed routing when
+       these figures were taken.
+
+Earlier runs
+~~~~~~~~~~~~
 
 The first run of ``rl_scope`` stopped in the hold repair after its clock
 tree, at the flow's buffer limit, with 843 endpoints of up to -61 ps left, and
 the first run of ``rl_l2_mshr`` stopped there too, with 4,123 endpoints of up
 to -137 ps. That led to the input latency described under Constraints. A later
-run of ``rl_scope`` was stopped in placement so that it would take the new
-clock tree step. The run after it passed the clock tree, where its inputs
-changed 275.2 ps after the edge (tree latency 158.8 ps) and the hold repair
-added 234 buffers, but global routing ended with congestion: 53 overflowed
-edges, most on M5 and M6, in a core of 9,792 µm² at 40 % utilization with the
-macros of the automatic placement.
+run of ``rl_scope`` passed the clock tree, where its inputs changed 275.2 ps
+after the edge (tree latency 158.8 ps), but global routing ended with
+congestion: 53 overflowed edges, most on M5 and M6, in a core of 9,792 µm² at
+40 % utilization with the macros of the automatic placement. The router's
+congestion report (``congestion.rpt``) put every overflowed cell in the top
+third of the core. The automatic placement had put five macros in a row along
+the bottom edge and five along the top one, 2 µm from the core's edge and
+4 µm apart, and the top row lay under 604 ports of the top edge (mostly
+``i_req``, ``o_req`` and ``i_err_rsp``), with two pin edges facing each other
+across a 4 µm channel. The floorplan of Layout ended global routing with no
+overflow, with 140,499 µm of wire against 228,717 µm before, and the block
+then passed ``make pnr`` on the tile before the fence register of the request
+checker and the express pick of the scope engine: 12,649 cells after
+synthesis without the macros, 15,138 in the layout, +385.7 / +821.5 ps setup
+and +48.2 / +19.7 ps hold, the re-timed hold the flow's own.
 
-We ran that floorplan once more to the end of global routing and read the
-router's congestion report (``congestion.rpt``, one entry per overflowed
-grid cell with its place). The router ended with a total overflow of 523,
-209 of it on M6 and 143 on M5, and every entry lay in the top third of the
-core. The automatic placement had put five macros in a row along the bottom
-edge and five along the top one, 2 µm from the core's edge and 4 µm apart.
-The top row lay under 604 ports of the top edge (mostly ``i_req``, ``o_req``
-and ``i_err_rsp``), whose nets had to cross the macros on M5 to M7 or pass
-around them. In that row two pin edges faced each other across a 4 µm
-channel, and the overflow was worst at that channel and over the macro beside
-it, and along the row's lower edge. The bottom row, where every pin edge
-faced open core or the back of a neighbor, had no overflow. The floorplan of
-Layout, the first one tried, ended global routing with no overflow, with
-140,499 µm of wire against 228,717 µm before.
+The second run of ``rl_l2_mshr`` routed every net with no router violation,
++472.6 / +900.1 ps setup and +59.7 / +20.1 ps hold, in 115 minutes and at
+most 14.5 GiB (85 minutes of it in detailed routing, with ``PNR_CORES=6``).
+It was laid out before the final report step timed hold again. Its inputs
+were given 149.0 ps of clock latency after the clock tree (three quarters of
+199.0 ps), and the smallest latency of the routed tree is 145.7 ps, so
+``syn/pnr_report.py`` rejected it by 3.3 ps, and its hold with 145.7 ps on
+the inputs was never timed. The hold repair after its clock tree added 1,935
+buffers for 2,923 endpoints, most of them in the write-back buffer and the
+host read queue, which take whole lines and beats from their ports.
+
+``rl_l2_wt`` routed every net with no router violation, +940.4 / +1,103.8 ps
+setup and +39.7 / +51.4 ps hold, 16,306 cells after synthesis and 18,490 in
+the layout, before the inputs' earliest change took the clock tree latency
+(see Constraints). It then had 156.25 ps, which asks more of its hold repair
+than the present setting, and its work folder has no
+``4_rl_io_latency.rpt``.
 
 The first run of ``rl_l2_pipe_stage`` had the default floorplan, a core of
 9,192 µm² at 40 %, in which the automatic macro placement put the eleven tag
 array macros in two rows 3 µm from the top and bottom edges. Global routing
 ran all 30 extra iterations and still had an overflow of 30 in 26 cells of its
-grid, every one vertical. The flow's congestion report (``congestion-30.rpt``)
-put 23 of the cells, with 27 of the overflow, at the left edge within 8 µm of
-it and between 66.7 and 70.1 µm up, just below the top left macro, and the
-other 3 beside the top of the bottom left macro. The nets there are port bits
-(``i_p1_ways``, ``o_p2_ways``, ``o_p3`` to ``o_p5``) whose pins sit on the
-left edge beside those macros, 3 µm from them. With the floorplan of Layout,
-global routing had no overflow after 3 extra iterations, and the block passes
-``make pnr``. Its inputs were given 122.0 ps after the clock tree (three
-quarters of 163.8 ps), and the routed tree has 127.1 ps at the least, so the
-re-timed hold is the flow's own, +49.3 ps at the slow corner and +3.9 ps at
-the fast one. The hold repair after its clock tree added 1,309 buffers for
-882 endpoints, which is most of the growth from synthesis to layout. Detailed
-routing took 27 of its 36 minutes and the peak memory of the run.
+grid, every one vertical, 23 of them at the left edge just below the top left
+macro, where the pins of ``i_p1_ways``, ``o_p2_ways`` and ``o_p3`` to ``o_p5``
+sit 3 µm from it. With the floorplan of Layout, global routing had no
+overflow after 3 extra iterations.
+
+The first run of ``rl_l1_fill`` on the release sources stopped in pin
+placement, because its 2,268 ports need more positions than the 2,220 of the
+die that 40 % utilization gave it (55 µm a side). It passes with the die of
+Layout, 70 µm a side.
 
 The first attempt at a layout took the whole bank at the layout sizes (``make
 pnr PNR_DESIGN=rl_l2_bank`` as the target was then). Its floorplan had a core
