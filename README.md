@@ -169,7 +169,9 @@ bank suites at those sizes too.
 
 ## Measured results
 
-Every figure below was measured on the release sources. Targets, coverage,
+Every figure of the first table was measured on the release sources, except
+the atomic ALU's loop slack, read by hand on an earlier run of the same
+sources (Synthesis and timing, Units alone). Targets, coverage,
 proofs and planted faults are from a two-core run of `bash .ci/run` on a clean
 clone, in which every step passed. The target tests ran in its `make
 coverage` step, and `make test` runs them too. The fence latency of several warps is
