@@ -753,9 +753,14 @@ and the best figures.
        smaller blocks. Global routing had no overflow.
    * - ``rl_l2_pipe_decide``
      - 10,580
-     - The run on the release sources was in detailed routing when these
-       figures were taken, with 179 violations left after its fourth
-       iteration (8,417 after the first).
+     - The run on the release sources routed every net with no router
+       violation (12,755 cells in the layout, 196 minutes, 1.8 GiB), but
+       misses setup at the slow corner by 369.1 ps (+478.9 ps at the fast
+       one, hold +93.8 ps at both). Its worst path runs from ``i_p4`` through
+       the P2 decision to ``o_pass`` in 1,619 ps, and a block without
+       registers has only the 1,250 ps between the two port budgets. In the
+       synthesis of the whole bank, where the path runs between the real
+       registers of its neighbors, the bank has no failing endpoint.
    * - ``rl_l2_pipe_data``
      - 33,890
      - The first run, on the release sources with the floorplan of Layout,

@@ -214,7 +214,7 @@ timing, Layout runs.
 | `rl_l2_wt` | 16,306 / 18,490 | 0 | 19,458 of 19,458 | 0 | +940 / +1,104 | +40 / +51 | miss: routed on earlier sources with the inputs at 156.25 ps, before the re-timed hold; the run on the release sources was in detailed routing when these figures were taken |
 | `rl_l2_mshr` | 34,713 / 38,346 | 8 | 39,952 of 39,952 | 0 | +473 / +900 | +60 / +20 | miss: routed on earlier sources, rejected by the input latency check by 3.3 ps; the run on the release sources was stopped in detailed routing |
 | `rl_l2_pipe_front` | 2,574 / 3,352 | 0 | 4,558 of 4,558 | 0 | +327 / +837 | +120 / +43 | pass, on earlier sources with the same block RTL |
-| `rl_l2_pipe_decide` | 10,580 / – | 0 | – | – | – | – | miss: the run on the release sources was in detailed routing when these figures were taken |
+| `rl_l2_pipe_decide` | 10,580 / 12,755 | 0 | 14,096 of 14,096 | 0 | -369 / +479 | +94 / +94 | miss: setup at WC, on a path from `i_p4` to `o_pass` of 1,619 ps against the 1,250 ps left between the two port budgets; one run |
 | `rl_l2_pipe_replay` | 7,904 / 7,691 | 0 | 7,726 of 7,726 | 0 | +104 / +688 | +103 / +51 | pass |
 | `rl_l2_pipe_input` | 38,017 / – | 0 | – | – | – | – | miss: stopped in detailed routing in every run |
 | `rl_l2_pipe_data` | 33,890 / – | 5 | – | – | – | – | miss: the first run, on the release sources, was in detailed routing when these figures were taken |
@@ -248,8 +248,13 @@ Release sign-off:
   - `rl_l2_wt` routed clean on earlier sources before the inputs took the
     clock tree latency (+940 / +1,104 ps setup, +40 / +51 ps hold). Its run on
     the release sources, like the first runs of `rl_l2_pipe_data` and
-    `rl_l1_mshr` and the runs of `rl_l2_pipe_decide` and `rl_l1_lookup`, was
-    in detailed routing when these figures were taken.
+    `rl_l1_mshr` and the run of `rl_l1_lookup`, was in detailed routing when
+    these figures were taken.
+  - `rl_l2_pipe_decide`, which holds no register, routed clean in its first
+    run but misses setup at WC by 369 ps (+479 ps at BC, hold +94 ps): its
+    path from `i_p4` to `o_pass` takes 1,619 ps against the 1,250 ps left
+    between the two port budgets. The bank synthesized whole, where that path
+    runs between real registers, has no failing endpoint.
 - Six of the passing layouts (`rl_l2_pipe_front`, `rl_l2_pipe_stage`,
   `rl_l1_check`, `rl_l1_rsp`, `rl_l1_xreq`, `rl_l1_data`) were made on
   earlier sources with the same block RTL, packages, SDC and clock tree
