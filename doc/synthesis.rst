@@ -566,7 +566,7 @@ Layout runs
 Every figure below is from ``make pnr PNR_DESIGN=<block>`` on a machine with
 eight cores and 24 GiB, shared with other layouts and builds, with
 two to six cores each (``PNR_CORES``). Cells after synthesis
-are those of the block synthesized alone in its run, with its macros, and
+are those of the block synthesized alone in its run, and
 cells in the layout add the buffers and resized cells of placement, clock
 tree and timing repair, without taps and fillers. Slack is the flow's own at
 the end of the run, with parasitics extracted from the routed layout, and the
@@ -695,9 +695,11 @@ Every block in the table passes ``make pnr``: every net routed, no router
 DRC violation and no negative setup or hold slack at either corner, also
 with the routed input latency, and with the reset timed like any other input.
 
-``rl_scope`` passes on the release sources with the floorplan of Layout, in
-198 minutes, most of them in detailed routing while the machine swapped under
-other layouts. Its inputs were given 103.0 ps after the clock tree, the routed
+``rl_scope`` passes on the release sources with the floorplan of Layout.
+Most of its 198 minutes went to detailed routing while the machine swapped
+under other layouts. Its 13,270 cells after synthesis count its ten macros,
+which the 12,649 of its earlier pass (see Earlier runs) left out. Its inputs
+were given 103.0 ps after the clock tree, the routed
 tree has 106.3 ps at the least, and the re-timed hold is the flow's own.
 
 
