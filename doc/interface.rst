@@ -145,7 +145,9 @@ keeps a beat stable from the cycle it raises valid until the beat is accepted.
      - Ignored
    * - Store
      - One for each half-line the sector mask touches, half 0 first, last on
-       the final beat
+       the final beat. Idle cycles may separate the two beats. The beat that
+       follows the first beat is taken as the second beat, so no beat of
+       another request may come between them
      - The bytes to write, under the byte mask
    * - Atomic
      - One, half = the half holding its word, last = 1
@@ -209,7 +211,8 @@ of sectors it did not request are undefined. A store, an atomic and a fence
 return one beat with ``last`` set. An atomic's beat carries the word's old value
 in the word's lanes, with ``half`` set to the word's half. A store's or fence's
 beat has ``half`` 0 and undefined data. An error response is one beat with
-``err`` and ``last`` set and undefined data, whatever the opcode.
+``err`` and ``last`` set, whatever the opcode, and its half and data are
+undefined.
 
 Beats of different responses can interleave on a port, and responses can
 return in any order, also within one warp. The response carries no ready, so a
@@ -294,6 +297,8 @@ store S (or the initial value) when all of the following hold:
   because the tile can still hold it when L passes. S2 is known to follow S
   when S responded before S2 was accepted, or when both are stores of one CU
   to one line, S was accepted first and S is not a release held in the tile.
+* L is not older than a release of its warp that was performed before S was
+  accepted (for a release fence, that responded before S was accepted).
 
 The same rules apply to the old value returned by an atomic, which reads as a
 bypass load at the point where it is performed. A release or acq_rel atomic is
@@ -373,8 +378,12 @@ Errors
    * - Malformed request
      - One error response, no other effect
    * - AXI read error (RRESP not OKAY) on a DRAM fetch
-     - The fetched sectors are not installed; every load or atomic waiting on
-       them gets one error response. A later request fetches again
+     - An error on one beat fails only that beat's sector. That sector is not
+       installed, and the other sectors of the burst are installed. Every load
+       or atomic waiting on a failed sector gets one error response and is not
+       performed, so such an atomic writes nothing and is not counted in
+       ``ATOMICS``. A load that shares an L1 fetch with a failed sector gets
+       the error response too. A later request fetches again
    * - AXI write error on a write-back
      - The line's data is lost; no response carries an error
    * - AXI read error on a host fetch
@@ -384,7 +393,8 @@ Errors
        ``HOST_WRITE``
 
 A request is malformed when any of these holds: a reserved opcode, a reserved
-atomic operation, an FP add with ``asize`` 1, scope 3, a warp of 48 or more, an
+atomic operation, an FP add with ``asize`` 1, scope 3, a warp of ``N_WARP`` or
+more (48, or 8 at the layout sizes of Synthesis and timing, Layout sizes), an
 empty sector mask on a load, store or atomic, a store byte mask outside its
 sectors, an atomic that is not exactly one naturally aligned word of its size
 inside its one sector, an acquire or acq_rel store, a release or acq_rel load,
@@ -410,9 +420,10 @@ Reset is synchronous. From the first rising edge that samples ``i_rst_n`` low,
 every ready output is low, and it stays low while ``i_rst_n`` is low. A
 handshake that completes on that first edge is abandoned on both sides, because
 the blocks attached to the ports are reset at the same edge. After reset the L2 banks
-clear their tags, which takes 64 cycles, and ``o_cu_req_ready`` stays low until
-that has ended. A request presented in the first cycle after reset is held by
-the CU and accepted once ready rises. Reset abandons everything in flight: no
+clear their tags, which takes one cycle per L2 set (64 cycles, or 16 at the
+layout sizes), and ``o_cu_req_ready`` stays low until that has ended. A request
+presented in the first cycle after reset is held by the CU and accepted once
+ready rises. Reset abandons everything in flight: no
 response is presented for a request accepted before reset, and the L1 and L2
 contents, including dirty lines not yet written back, are lost. The DRAM, host
 and CU models are reset with the block.
@@ -452,9 +463,9 @@ The response of a window store or atomic (the store's acknowledgment, or the
 atomic's old value) is presented only after the write response of its
 write-through has returned. A release therefore completes only once the host
 holds every older window store of its warp. With an error write response the
-response carries the error bit, ``HOST_WRITE`` is logged with the line
-address, and the L2 copy keeps the written bytes. Window atomics are atomic
-among the compute units, not against the host.
+response carries the error bit, ``HOST_WRITE`` is logged, and the L2 copy
+keeps the written bytes. Window atomics are atomic among the compute units,
+not against the host.
 
 Generations
 ~~~~~~~~~~~
@@ -650,33 +661,47 @@ Errors and interrupt
    * - Cause
      - Name
      - Reported by
+     - Reported
      - Address
    * - 1
      - ``MALFORMED``
      - L1 tile, malformed request
-     - Request address
+     - 1 cycle after its accepted last beat
+     - Request address, all 40 bits as presented on its last beat
    * - 2
      - ``DRAM_READ``
      - L2 bank, AXI read error on a DRAM fetch
-     - Line address
+     - 2 cycles after the R beat with the error
+     - Base address of the line (bits 6 to 0 zero)
    * - 3
      - ``DRAM_WB``
      - L2 bank, AXI write error on a write-back
-     - Line address
+     - 3 cycles after the B beat with the error
+     - Base address of the line (bits 6 to 0 zero)
    * - 4
      - ``HOST_READ``
      - Read error on a host fetch
-     - Line address
+     - 3 cycles after the R beat with the error
+     - Base address of the line (bits 6 to 0 zero)
    * - 5
      - ``HOST_WRITE``
      - Write error on a write-through
-     - Line address
+     - 4 cycles after the B beat with the error
+     - Base address of the line (bits 6 to 0 zero)
+
+A bank reports one error a cycle, DRAM read errors first, then host read
+errors, then write-back errors. It takes a host R beat only in a cycle in which
+it takes no DRAM R beat. A host read or write-back error can therefore be
+reported later than the table gives, and while it waits, a later error of the
+same cause at that bank is dropped.
 
 An error sets its bit in ``ERR_STATUS`` at the end of the cycle after it is
 reported. Writing 1 to a bit clears it, and an error reported while the clear
-is being written still sets its bit afterwards. When the status goes from all
-clear to any bit set, ``ERR_CAUSE`` and the ``ERR_ADDR`` words capture that
-error. They keep it until every status bit has been cleared, and then read 0.
+is being written still sets its bit afterwards. A clear that leaves no status
+bit set takes effect before such an error, so that error is captured. When the
+status goes from all clear to any bit set, ``ERR_CAUSE`` and the ``ERR_ADDR``
+words capture that error. They keep it until every status bit has been
+cleared, and then read 0.
 
 Several errors can be reported in one cycle. All of their bits are set, and the
 capture takes the first of them in this order: tiles 0 to 3, banks 0 to 3, then

@@ -323,13 +323,19 @@ the largest block laid out on a 24 GiB machine (see Layout runs).
 ``make pnr`` therefore builds every block with ``RL_LAYOUT`` defined, which
 selects the layout size set of ``rl_pkg``. A size set changes counts only, and
 every width and index derived from a count follows it. Every structure,
-pipeline stage, macro kind and datapath width stays, so the paths that set the
-clock are those of the full design. That means 64 B beats, 128 B lines,
-40-bit addresses, 16 L2 ways, the 6-bit warp field and every port width. A
-third set, ``RL_FORMAL``, is the smallest one in which requests still collide,
-for proofs of single units. ``make lint`` checks both reduced sets, and
-``make test`` runs the tile and bank suites once more at the layout sizes
-(``unit-l1-layout``, ``unit-l2-layout``).
+pipeline stage, macro kind and datapath width stays. That means 64 B beats,
+128 B lines, 40-bit addresses, 16 L2 ways, the 6-bit warp field and every port
+width. The logic that looks up, picks from or counts the entries of a
+structure is shallower with fewer entries, though, so the layout sizes shorten
+some paths. The change is largest in the scope engine, whose per-warp tables,
+picks and counters shrink with ``N_WARP`` (table below), and which holds the
+worst path of the tile and of the whole top at the product sizes (see Whole
+top and Units alone). The layout sizes therefore reduce the logic depth of the
+scope engine, and its full-size paths are timed only before placement
+(``make synth``). A third set, ``RL_FORMAL``, is the smallest one in which
+requests still collide, for proofs of single units. ``make lint`` checks both
+reduced sets, and ``make test`` runs the tile and bank suites once more at the
+layout sizes (``unit-l1-layout``, ``unit-l2-layout``).
 
 .. list-table::
    :header-rows: 1
