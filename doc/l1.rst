@@ -218,11 +218,13 @@ Fills
 
 Every crossbar response is first registered in ``rl_l1_fill``. A non-fill
 beat waits there for the CU port. A fill beat is written into its MSHR's way
-in the cycle after it is accepted, for the pending sectors of its half, even when
-they are stale or the beat carries an error, because the merged loads still
-replay from the array. Only sectors that are neither stale nor in error
-become valid. A last beat with ``err`` set completes every sector the MSHR
-still waits for, because a failed fetch can come back as one error beat.
+in the cycle after it is accepted, for the pending sectors of its half. Stale
+sectors are written too, because the merged loads still replay from the
+array, but they do not become valid. A beat with ``err`` set completes its
+sectors without writing them, and a last beat with ``err`` set completes every
+sector the MSHR still waits for, because a failed fetch can come back as one
+error beat. A failed sector therefore keeps what the array holds, which may
+be a valid copy installed by an older MSHR of the line.
 
 Several MSHRs can be pending on one line (see below). They form a chain on
 one way, and each younger entry is blocked until the one ahead of it retires.
@@ -312,6 +314,11 @@ Other meetings follow from the same rules.
   and its replay reads both from the reserved way.
 * An invalidating access and a fill writing the same sector in the same cycle
   leave the sector invalid.
+* Take MSHR A fetching sector 1 of a line and MSHR B behind it fetching
+  sectors 0, 1 and 3. A installs sector 1, and B's fetch then fails. The loads
+  merged into B get ``err``, while sector 1 stays valid with A's data, so a
+  later hit on it, or a load that counted it as a hit when it allocated an
+  MSHR for sector 2, reads the bytes A fetched.
 * A tag written in P1 is bypassed into the next P1 lookup of the same set,
   because the register file returns old data for a row read in the cycle of
   its write.

@@ -287,7 +287,7 @@ the core 1 µm inside it (``CORE_AREA``) instead of ``CORE_UTILIZATION``.
    * - ``rl_l1_fill``
      - 70 x 70
      - None
-     - The 2,268 port bits need more than the 2,220 pin positions of the die
+     - The 2,272 port bits need more than the 2,220 pin positions of the die
        at 40 % utilization (55 µm a side)
 
 The four scripts place macros as back-to-back pairs, one as placed (R0) and

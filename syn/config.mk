@@ -78,7 +78,7 @@ else ifeq ($(DESIGN_NAME),rl_l2_pipe_data)
   export DIE_AREA  = 0 0 205 205
   export CORE_AREA = 1 1 204 204
   export MACRO_PLACEMENT_TCL = $(RL_ROOT)/syn/rl_l2_pipe_data_macros.tcl
-# rl_l1_fill has 2,268 ports, more than the 2,220 pin positions of the die
+# rl_l1_fill has 2,272 ports, more than the 2,220 pin positions of the die
 # that 40 % utilization gives it (55 um a side), so it gets a die sized for
 # its ports.
 else ifeq ($(DESIGN_NAME),rl_l1_fill)

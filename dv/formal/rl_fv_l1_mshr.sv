@@ -75,6 +75,7 @@ module rl_fv_l1_mshr
   logic [ L1_WAY_W-1:0]                   wr_way;
   logic [ N_SECTOR-1:0]                   wr_sectors;
   logic [ N_SECTOR-1:0]                   wr_err;
+  logic [ N_SECTOR-1:0]                   wr_written;
   logic [ N_SECTOR-1:0]                   wr_install;
   logic [ N_SECTOR-1:0][SECTOR_W-1:0]     wr_data;
 
@@ -146,6 +147,7 @@ module rl_fv_l1_mshr
       .o_wr_way      (wr_way),
       .o_wr_sectors  (wr_sectors),
       .o_wr_err      (wr_err),
+      .o_wr_written  (wr_written),
       .o_wr_install  (wr_install),
       .o_wr_data     (wr_data)
   );

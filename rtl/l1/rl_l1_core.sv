@@ -129,6 +129,7 @@ module rl_l1_core
   logic    [ L1_WAY_W-1:0]               wr_way;
   logic    [ N_SECTOR-1:0]               wr_sectors;
   logic    [ N_SECTOR-1:0]               wr_err;
+  logic    [ N_SECTOR-1:0]               wr_written;
   logic    [ N_SECTOR-1:0]               wr_install;
   logic    [ N_SECTOR-1:0][SECTOR_W-1:0] wr_data;
   logic                                  xrsp_rsp_valid;
@@ -296,7 +297,7 @@ module rl_l1_core
       .i_wr_valid    (wr_valid),
       .i_wr_set      (wr_set),
       .i_wr_way      (wr_way),
-      .i_wr_sectors  (wr_sectors),
+      .i_wr_sectors  (wr_written),
       .i_wr_data     (wr_data)
   );
 
@@ -323,6 +324,7 @@ module rl_l1_core
       .o_wr_way      (wr_way),
       .o_wr_sectors  (wr_sectors),
       .o_wr_err      (wr_err),
+      .o_wr_written  (wr_written),
       .o_wr_install  (wr_install),
       .o_wr_data     (wr_data)
   );

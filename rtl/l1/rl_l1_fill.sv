@@ -4,7 +4,8 @@
 // is still queued behind an older one on the same line is parked in a
 // one-line holding buffer and written once the older entry retires. A last
 // beat with an error completes every sector still pending, because a failed
-// fetch can come back as a single error beat.
+// fetch can come back as a single error beat. Sectors completed with an error
+// are never written, since an older entry of the line may have installed them.
 module rl_l1_fill
   import rl_pkg::*;
 (
@@ -34,13 +35,14 @@ module rl_l1_fill
     output logic    o_rsp_epoch,
     input  logic    i_rsp_take,
 
-    // Array write
+    // Array write and the MSHR sectors it completes
     output logic                               o_wr_valid,
     output logic [L1_MSHR_W-1:0]               o_wr_mshr,
     output logic [ L1_SET_W-1:0]               o_wr_set,
     output logic [ L1_WAY_W-1:0]               o_wr_way,
     output logic [ N_SECTOR-1:0]               o_wr_sectors,
     output logic [ N_SECTOR-1:0]               o_wr_err,
+    output logic [ N_SECTOR-1:0]               o_wr_written,
     output logic [ N_SECTOR-1:0]               o_wr_install,
     output logic [ N_SECTOR-1:0][SECTOR_W-1:0] o_wr_data
 );
@@ -160,7 +162,8 @@ module rl_l1_fill
     end
     o_wr_set     = i_mshr_set[o_wr_mshr];
     o_wr_way     = i_mshr_way[o_wr_mshr];
-    o_wr_install = o_wr_sectors & ~o_wr_err & ~i_mshr_stale[o_wr_mshr];
+    o_wr_written = o_wr_sectors & ~o_wr_err;
+    o_wr_install = o_wr_written & ~i_mshr_stale[o_wr_mshr];
   end
 
 `ifndef SYNTHESIS
@@ -193,6 +196,11 @@ module rl_l1_fill
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_valid |-> (o_wr_install & (i_mshr_stale[o_wr_mshr] | o_wr_err | ~o_wr_sectors)) == '0)
   else $error("rl_l1_fill: stale, failed or unwritten sector installed");
+
+  a_failed_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_valid |-> (o_wr_written & (x1_direct ? {N_SECTOR{x1_r.err}} : hold_err_r)) == '0)
+  else $error("rl_l1_fill: data of a failed sector written into the array");
 
   a_xrsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
