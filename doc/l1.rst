@@ -498,6 +498,9 @@ random run).
        and a load of another pending line still merge
    * - ``test_error_fill``
      - Error fills are not installed and replays carry ``err``
+   * - ``test_error_fill_keeps_valid``
+     - A failed fill of a younger MSHR of a line, from the holding buffer and
+       written directly, leaves the sector an older MSHR installed
    * - ``test_refused_requests``
      - Every malformed case, and a fence and non-relaxed accesses served
    * - ``test_acquire_clears_l1``

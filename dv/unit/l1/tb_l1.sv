@@ -74,6 +74,8 @@ module tb_l1
     output logic [15:0] o_release_wait,
 
     output logic              o_hold_busy,
+    output logic              o_hold_err,
+    output logic              o_direct_err,
     output logic              o_flash,
     output logic              o_park_done,
     output logic [WARP_W-1:0] o_park_warp,
@@ -156,6 +158,8 @@ module tb_l1
   end
 
   assign o_hold_busy    = u_l1.u_core.u_fill.hold_valid_r;
+  assign o_hold_err     = u_l1.u_core.u_fill.hold_valid_r && (|u_l1.u_core.u_fill.hold_err_r);
+  assign o_direct_err   = u_l1.u_core.u_fill.x1_direct && u_l1.u_core.u_fill.x1_r.err;
   assign o_flash        = flash_r;
   assign o_park_done    = u_l1.u_scope.park_done;
   assign o_park_warp    = u_l1.u_scope.park_req.hdr.warp;

@@ -119,6 +119,8 @@ class Request:
         self.beats = beats or [(0, 1, 0, 0)]
         self.kind = kind
         self.addr = line_addr(laddr) if cause_addr is None else cause_addr
+        # A load that waits on a fetch the L2 fails
+        self.fails = False
         # Scope bookkeeping: acceptance order, epoch and the cycles of each step
         self.seq = None
         self.accepted = None
@@ -153,6 +155,7 @@ class Env:
         self.take_prob = take_prob
         self.gap_prob = gap_prob
         self.poison = set()
+        self.fail = {}
         self.cu_queue = deque()
         self.current = None
         self.cu_beat = 0
@@ -177,6 +180,8 @@ class Env:
         self.sent_log = []
         self.responses = 0
         self.hold_cycles = 0
+        self.hold_err_cycles = 0
+        self.direct_err_beats = 0
         self.stall_cycles = 0
         self.errors = []
         # Scope model
@@ -210,9 +215,11 @@ class Env:
         self.cu_queue.append(req)
         return req
 
-    def load(self, laddr, sectors, scope=SCOPE_WG, key=None, sem=SEM_RELAXED):
+    def load(self, laddr, sectors, scope=SCOPE_WG, key=None, sem=SEM_RELAXED, fails=False):
         warp, tag = key or self.free_key()
-        return self.send(Request(warp, tag, OP_LOAD, laddr, sectors, scope=scope, sem=sem))
+        req = Request(warp, tag, OP_LOAD, laddr, sectors, scope=scope, sem=sem)
+        req.fails = fails
+        return self.send(req)
 
     def store(self, laddr, sectors, fill_be=None, sem=SEM_RELAXED, key=None, scope=SCOPE_WG):
         warp, tag = key or self.free_key()
@@ -250,6 +257,11 @@ class Env:
 
     def free_bank(self, bank):
         self.bank_allow.pop(bank, None)
+
+    def fail_fills(self, laddr, outcomes):
+        """Answer the next fetches of the line in turn, each with one error beat where
+        its outcome is true."""
+        self.fail[laddr] = deque(outcomes)
 
     def delay_fill(self, laddr, cycles):
         """Return the next fill of the line `cycles` late, behind younger responses of its bank."""
@@ -289,6 +301,10 @@ class Env:
         self.drive_xrsp()
         if int(dut.o_hold_busy.value):
             self.hold_cycles += 1
+        if int(dut.o_hold_err.value):
+            self.hold_err_cycles += 1
+        if int(dut.o_direct_err.value):
+            self.direct_err_beats += 1
 
     def pick(self):
         seen = set()
@@ -355,7 +371,7 @@ class Env:
             req.epoch = self.epoch[req.warp]
         if req.op == OP_FENCE:
             self.expect[key] = deque([("fence", None)])
-        elif req.op == OP_LOAD and req.laddr in self.poison:
+        elif req.op == OP_LOAD and (req.laddr in self.poison or req.fails):
             self.expect[key] = deque([("err", None)])
         elif req.op == OP_LOAD:
             beats = deque()
@@ -576,6 +592,10 @@ class Env:
             halves = halves_of(head["sectors"])
             if poisoned and (not head["fill"] or self.rng.random() < 0.5):
                 halves = halves[:1]
+            if head["fill"] and self.fail.get(laddr):
+                poisoned = self.fail[laddr].popleft()
+                if poisoned:
+                    halves = halves[:1]
             for index, half in enumerate(halves):
                 data = self.rng.getrandbits(512) if poisoned else self.mem.beat(laddr, half)
                 out.append(dict(ident, half=half, err=int(poisoned),
@@ -913,6 +933,45 @@ async def test_error_fill(dut):
     env.load(line, 0b0100)
     await env.run()
     assert len(fills_for(env, line)) == 2, "an error fill was installed"
+
+
+@cocotb.test()
+async def test_error_fill_keeps_valid(dut):
+    env = await start(dut, latency=(60, 60))
+    # Three MSHRs of one line on one way. The first fetches sector 1 and
+    # installs it, the second fetches sectors 0, 1 and 3 and fails as one error
+    # beat, and the third fetches sector 2 for a load that parked while the
+    # second was blocked and then found sector 1 valid. The failed beat comes
+    # back once before the first fill, so it waits in the holding buffer, and
+    # once after the first MSHR has retired, so it is written directly.
+    for line, first_late, second_late in ((0x2E7, 100, 0), (0x3F8, 0, 150)):
+        hold_err, direct_err = env.hold_err_cycles, env.direct_err_beats
+        env.fail_fills(line, [False, True])
+        if first_late:
+            env.delay_fill(line, first_late)
+        env.load(line, 0b0010, key=warp_key(2, 1))
+        env.load(line, 0b1011, key=warp_key(5, 1), fails=True)
+        env.load(line, 0b1010, key=warp_key(1, 1), fails=True)
+        env.load(line, 0b0110, key=warp_key(4, 1))
+        if second_late:
+            await env.run(until=lambda: len(fills_for(env, line)) == 1, limit=500)
+            env.delay_fill(line, second_late)
+        await env.run(limit=3000)
+        fetched = [fill[2] for fill in fills_for(env, line)]
+        assert fetched == [0b0010, 0b1011, 0b0100], f"fetches of line {line:#x}: {fetched}"
+        if second_late:
+            assert env.direct_err_beats > direct_err, "the failed beat was not written directly"
+        else:
+            assert env.hold_err_cycles > hold_err, "the failed beat did not wait to be drained"
+
+        # Sector 1 still hits with the first fetch's bytes, sectors 0 and 3 are fetched again
+        env.load(line, 0b0010)
+        env.load(line, 0b0110)
+        await env.run()
+        env.load(line, 0b1111)
+        await env.run()
+        fetched = [fill[2] for fill in fills_for(env, line)]
+        assert fetched[3:] == [0b1001], f"fetches of line {line:#x} after the failure: {fetched}"
 
 
 @cocotb.test()
