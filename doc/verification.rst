@@ -904,7 +904,8 @@ Module                            Assertions
 ``rl_scope``                      ``a_fence_after_acks``, ``a_park_after_acks``, counter
                                   overflow and underflow
 ``rl_l1_mshr``, ``rl_l1_fill``    ``a_fill_fresh``, ``a_merge_placed``, ``a_answer_once``,
-                                  ``a_retire_answered``, ``a_install_fresh``
+                                  ``a_retire_answered``, ``a_install_fresh``,
+                                  ``a_failed_unwritten``
 ``rl_l2_mshr``, ``rl_l2_wb``      ``a_alloc_quiet``, ``a_ar_live``, ``a_host_ar_live``,
                                   ``a_fill_once``, ``a_free_room``, ``a_reserve_unheld``,
                                   ``a_aw_unique``, ``a_release_once``, ``a_release_due``
