@@ -512,5 +512,9 @@ random run).
    * - ``test_random``
      - Mixed traffic over two crowded sets, poisoned lines, fences,
        acquires and releases of every scope
+   * - ``test_random_fetch_errors``
+     - Mixed traffic over eight lines of one set with 15 % of the fetches
+       failing as one error beat. Every workgroup load returns the bytes of
+       memory or one error beat.
    * - ``test_reset_in_traffic``
      - Reset with requests in flight, then new traffic

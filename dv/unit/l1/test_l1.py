@@ -156,6 +156,11 @@ class Env:
         self.gap_prob = gap_prob
         self.poison = set()
         self.fail = {}
+        # Share of fetches that fail as one error beat. Which fetch a load
+        # waits on is up to the tile, so a workgroup load may then return its
+        # bytes or one error beat, but never other bytes.
+        self.fail_rate = 0.0
+        self.failed_fetches = 0
         self.cu_queue = deque()
         self.current = None
         self.cu_beat = 0
@@ -375,7 +380,7 @@ class Env:
             self.expect[key] = deque([("err", None)])
         elif req.op == OP_LOAD:
             beats = deque()
-            poisoned = False
+            poisoned = None if self.fail_rate and req.scope == SCOPE_WG else False
             for half in halves_of(req.sectors):
                 beats.append(("load", (half, self.shadow.beat(req.laddr, half),
                                        req.sectors & half_mask(half), poisoned)))
@@ -450,6 +455,10 @@ class Env:
             self.errors.append(f"cycle {self.cycle}: response for idle key {key}")
             return
         beats = self.expect[key]
+        # Either the bytes or one error beat
+        if err and beats[0][0] == "load" and beats[0][1][3] is None:
+            beats.clear()
+            beats.append(("err", None))
         kind, info = beats.popleft()
         if not beats:
             del self.expect[key]
@@ -473,6 +482,7 @@ class Env:
             ehalf, expected, sectors, poisoned = info
             if half != ehalf:
                 self.errors.append(f"cycle {self.cycle}: key {key} half {half}, expected {ehalf}")
+            poisoned = bool(poisoned)
             if err != int(poisoned):
                 self.errors.append(f"cycle {self.cycle}: key {key} err={err}, expected {int(poisoned)}")
             if not poisoned:
@@ -592,6 +602,10 @@ class Env:
             halves = halves_of(head["sectors"])
             if poisoned and (not head["fill"] or self.rng.random() < 0.5):
                 halves = halves[:1]
+            if head["fill"] and self.fail_rate and self.rng.random() < self.fail_rate:
+                poisoned = True
+                halves = halves[:1]
+                self.failed_fetches += 1
             if head["fill"] and self.fail.get(laddr):
                 poisoned = self.fail[laddr].popleft()
                 if poisoned:
@@ -1134,6 +1148,23 @@ async def test_random(dut):
                   len(env.flash_cycles), env.release_wait_max)
     assert env.flash_cycles, "no acquire cleared the L1"
     assert env.release_wait_max > 0, "no release wait was reported"
+
+
+@cocotb.test()
+async def test_random_fetch_errors(dut):
+    seed = int(os.environ.get("L1_SEED", "7"))
+    env = await start(dut, seed=seed, latency=(3, 80), take_prob=0.7, gap_prob=0.05,
+                      sys_delay=6)
+    env.fail_rate = 0.15
+    # Eight lines of one set, so chains of MSHRs form and ways are evicted
+    lines = random_lines(env.rng)[:8]
+    batch = N_WARP * 64
+    for first in range(0, 6000, batch):
+        random_traffic(env, min(batch, 6000 - first), lines)
+        await env.run()
+    dut._log.info("random fetch errors: %d responses, %d fills, %d of them failed",
+                  env.responses, len(env.fills), env.failed_fetches)
+    assert env.failed_fetches > 0, "no fetch failed"
 
 
 @cocotb.test()
