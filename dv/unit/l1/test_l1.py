@@ -119,6 +119,8 @@ class Request:
         self.beats = beats or [(0, 1, 0, 0)]
         self.kind = kind
         self.addr = line_addr(laddr) if cause_addr is None else cause_addr
+        # A load that waits on a fetch the L2 fails
+        self.fails = False
         # Scope bookkeeping: acceptance order, epoch and the cycles of each step
         self.seq = None
         self.accepted = None
@@ -153,6 +155,12 @@ class Env:
         self.take_prob = take_prob
         self.gap_prob = gap_prob
         self.poison = set()
+        self.fail = {}
+        # Share of fetches that fail as one error beat. Which fetch a load
+        # waits on is up to the tile, so a workgroup load may then return its
+        # bytes or one error beat, but never other bytes.
+        self.fail_rate = 0.0
+        self.failed_fetches = 0
         self.cu_queue = deque()
         self.current = None
         self.cu_beat = 0
@@ -177,6 +185,8 @@ class Env:
         self.sent_log = []
         self.responses = 0
         self.hold_cycles = 0
+        self.hold_err_cycles = 0
+        self.direct_err_beats = 0
         self.stall_cycles = 0
         self.errors = []
         # Scope model
@@ -210,9 +220,11 @@ class Env:
         self.cu_queue.append(req)
         return req
 
-    def load(self, laddr, sectors, scope=SCOPE_WG, key=None, sem=SEM_RELAXED):
+    def load(self, laddr, sectors, scope=SCOPE_WG, key=None, sem=SEM_RELAXED, fails=False):
         warp, tag = key or self.free_key()
-        return self.send(Request(warp, tag, OP_LOAD, laddr, sectors, scope=scope, sem=sem))
+        req = Request(warp, tag, OP_LOAD, laddr, sectors, scope=scope, sem=sem)
+        req.fails = fails
+        return self.send(req)
 
     def store(self, laddr, sectors, fill_be=None, sem=SEM_RELAXED, key=None, scope=SCOPE_WG):
         warp, tag = key or self.free_key()
@@ -250,6 +262,11 @@ class Env:
 
     def free_bank(self, bank):
         self.bank_allow.pop(bank, None)
+
+    def fail_fills(self, laddr, outcomes):
+        """Answer the next fetches of the line in turn, each with one error beat where
+        its outcome is true."""
+        self.fail[laddr] = deque(outcomes)
 
     def delay_fill(self, laddr, cycles):
         """Return the next fill of the line `cycles` late, behind younger responses of its bank."""
@@ -289,6 +306,10 @@ class Env:
         self.drive_xrsp()
         if int(dut.o_hold_busy.value):
             self.hold_cycles += 1
+        if int(dut.o_hold_err.value):
+            self.hold_err_cycles += 1
+        if int(dut.o_direct_err.value):
+            self.direct_err_beats += 1
 
     def pick(self):
         seen = set()
@@ -355,11 +376,11 @@ class Env:
             req.epoch = self.epoch[req.warp]
         if req.op == OP_FENCE:
             self.expect[key] = deque([("fence", None)])
-        elif req.op == OP_LOAD and req.laddr in self.poison:
+        elif req.op == OP_LOAD and (req.laddr in self.poison or req.fails):
             self.expect[key] = deque([("err", None)])
         elif req.op == OP_LOAD:
             beats = deque()
-            poisoned = False
+            poisoned = None if self.fail_rate and req.scope == SCOPE_WG else False
             for half in halves_of(req.sectors):
                 beats.append(("load", (half, self.shadow.beat(req.laddr, half),
                                        req.sectors & half_mask(half), poisoned)))
@@ -434,6 +455,10 @@ class Env:
             self.errors.append(f"cycle {self.cycle}: response for idle key {key}")
             return
         beats = self.expect[key]
+        # Either the bytes or one error beat
+        if err and beats[0][0] == "load" and beats[0][1][3] is None:
+            beats.clear()
+            beats.append(("err", None))
         kind, info = beats.popleft()
         if not beats:
             del self.expect[key]
@@ -457,6 +482,7 @@ class Env:
             ehalf, expected, sectors, poisoned = info
             if half != ehalf:
                 self.errors.append(f"cycle {self.cycle}: key {key} half {half}, expected {ehalf}")
+            poisoned = bool(poisoned)
             if err != int(poisoned):
                 self.errors.append(f"cycle {self.cycle}: key {key} err={err}, expected {int(poisoned)}")
             if not poisoned:
@@ -576,6 +602,14 @@ class Env:
             halves = halves_of(head["sectors"])
             if poisoned and (not head["fill"] or self.rng.random() < 0.5):
                 halves = halves[:1]
+            if head["fill"] and self.fail_rate and self.rng.random() < self.fail_rate:
+                poisoned = True
+                halves = halves[:1]
+                self.failed_fetches += 1
+            if head["fill"] and self.fail.get(laddr):
+                poisoned = self.fail[laddr].popleft()
+                if poisoned:
+                    halves = halves[:1]
             for index, half in enumerate(halves):
                 data = self.rng.getrandbits(512) if poisoned else self.mem.beat(laddr, half)
                 out.append(dict(ident, half=half, err=int(poisoned),
@@ -916,6 +950,45 @@ async def test_error_fill(dut):
 
 
 @cocotb.test()
+async def test_error_fill_keeps_valid(dut):
+    env = await start(dut, latency=(60, 60))
+    # Three MSHRs of one line on one way. The first fetches sector 1 and
+    # installs it, the second fetches sectors 0, 1 and 3 and fails as one error
+    # beat, and the third fetches sector 2 for a load that parked while the
+    # second was blocked and then found sector 1 valid. The failed beat comes
+    # back once before the first fill, so it waits in the holding buffer, and
+    # once after the first MSHR has retired, so it is written directly.
+    for line, first_late, second_late in ((0x2E7, 100, 0), (0x3F8, 0, 150)):
+        hold_err, direct_err = env.hold_err_cycles, env.direct_err_beats
+        env.fail_fills(line, [False, True])
+        if first_late:
+            env.delay_fill(line, first_late)
+        env.load(line, 0b0010, key=warp_key(2, 1))
+        env.load(line, 0b1011, key=warp_key(5, 1), fails=True)
+        env.load(line, 0b1010, key=warp_key(1, 1), fails=True)
+        env.load(line, 0b0110, key=warp_key(4, 1))
+        if second_late:
+            await env.run(until=lambda: len(fills_for(env, line)) == 1, limit=500)
+            env.delay_fill(line, second_late)
+        await env.run(limit=3000)
+        fetched = [fill[2] for fill in fills_for(env, line)]
+        assert fetched == [0b0010, 0b1011, 0b0100], f"fetches of line {line:#x}: {fetched}"
+        if second_late:
+            assert env.direct_err_beats > direct_err, "the failed beat was not written directly"
+        else:
+            assert env.hold_err_cycles > hold_err, "the failed beat did not wait to be drained"
+
+        # Sector 1 still hits with the first fetch's bytes, sectors 0 and 3 are fetched again
+        env.load(line, 0b0010)
+        env.load(line, 0b0110)
+        await env.run()
+        env.load(line, 0b1111)
+        await env.run()
+        fetched = [fill[2] for fill in fills_for(env, line)]
+        assert fetched[3:] == [0b1001], f"fetches of line {line:#x} after the failure: {fetched}"
+
+
+@cocotb.test()
 async def test_refused_requests(dut):
     env = await start(dut)
     line = 0x55
@@ -1075,6 +1148,23 @@ async def test_random(dut):
                   len(env.flash_cycles), env.release_wait_max)
     assert env.flash_cycles, "no acquire cleared the L1"
     assert env.release_wait_max > 0, "no release wait was reported"
+
+
+@cocotb.test()
+async def test_random_fetch_errors(dut):
+    seed = int(os.environ.get("L1_SEED", "7"))
+    env = await start(dut, seed=seed, latency=(3, 80), take_prob=0.7, gap_prob=0.05,
+                      sys_delay=6)
+    env.fail_rate = 0.15
+    # Eight lines of one set, so chains of MSHRs form and ways are evicted
+    lines = random_lines(env.rng)[:8]
+    batch = N_WARP * 64
+    for first in range(0, 6000, batch):
+        random_traffic(env, min(batch, 6000 - first), lines)
+        await env.run()
+    dut._log.info("random fetch errors: %d responses, %d fills, %d of them failed",
+                  env.responses, len(env.fills), env.failed_fetches)
+    assert env.failed_fetches > 0, "no fetch failed"
 
 
 @cocotb.test()
