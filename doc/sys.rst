@@ -317,8 +317,11 @@ its last held cycle and has ended. ``make unit-sys`` runs the tests.
    * - ``test_error_merge``
      - Errors of every bank reach ``rl_csr`` in order with their address
    * - ``test_reset_mid_traffic``
-     - Reset during all of the above, readies and valids low in reset, normal
-       operation afterwards
+     - Resets of one to four cycles during all of the above, readies and
+       valids low in reset, normal operation afterwards
+   * - ``test_reset_one_cycle``
+     - Resets of one cycle with the window enabled and an advance in flight,
+       then at random points of full traffic, and normal operation afterwards
 
 The planted faults of ``make mutants`` are the rows of its fault table
 (verification note, Planted faults). One of them is in this unit's own files,

@@ -207,6 +207,9 @@ passed over at most seven times while its room stays high.
    * - ``reset_under_traffic``
      - Three resets of three to five cycles under load, each followed by a
        request in the first cycle after reset
+   * - ``reset_one_cycle_under_traffic``
+     - Four resets of one cycle under load, each followed by a request in the
+       first cycle after reset
    * - ``full_rate``
      - Every bank and port always ready, tiles issuing every cycle
 

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import Event, ReadOnly, RisingEdge
 
 N_CU = 4
 N_BANK = 4
@@ -886,7 +886,8 @@ class Harness:
         self.cycle = 0
         self.in_reset = True
         self.just_reset = True
-        self.reset_edge_seen = False
+        self.reset_edges = 0
+        self.reset_over = Event()
         self.tiles = Tiles(self)
         self.banks = SweepBanks(self)
         self.reuse = Reuse(self)
@@ -919,14 +920,12 @@ class Harness:
             getattr(dut, name).value = 0
 
     async def reset(self, cycles=3):
+        """rst_n low at exactly `cycles` rising edges. The models start afresh
+        in the cycle after the last of them."""
+        self.reset_over.clear()
+        self.reset_edges = cycles
         self.in_reset = True
-        await RisingEdge(self.dut.clk)
-        for _ in range(cycles):
-            await RisingEdge(self.dut.clk)
-        for component in self.components():
-            component.reset()
-        self.in_reset = False
-        self.just_reset = True
+        await self.reset_over.wait()
         await RisingEdge(self.dut.clk)
 
     async def _loop(self):
@@ -937,13 +936,23 @@ class Harness:
             self.cycle += 1
             cycle = self.cycle
             edge_in_reset = rst_low_at_edge
-            if self.in_reset:
+            # Driven now, sampled at the next edge
+            rst_low_at_edge = self.reset_edges > 0
+            if rst_low_at_edge:
+                self.reset_edges -= 1
                 dut.rst_n.value = 0
-                self._drive_idle()
-                rst_low_at_edge = True
+                # The blocks around the unit reset at the same edge, so their
+                # outputs drop only after the first reset edge
+                if edge_in_reset:
+                    self._drive_idle()
             else:
+                if self.in_reset:
+                    for component in self.components():
+                        component.reset()
+                    self.in_reset = False
+                    self.just_reset = True
+                    self.reset_over.set()
                 dut.rst_n.value = 1
-                rst_low_at_edge = False
                 self.tiles.drive(cycle)
                 self.banks.drive(cycle)
                 self.host_port.drive(cycle)
@@ -1273,6 +1282,56 @@ async def test_reset_mid_traffic(dut):
             break
         await h.reset(cycles=h.rng.randint(1, 4))
         assert val(dut.gen) == 0, "generation not 0 after reset"
+    h.tiles.rate = 0.0
+    h.host_port.read_rate = 0.0
+    h.host_port.write_rate = 0.0
+    h.window.hold_rate = 0.0
+    h.errors.rate = 0.0
+    h.banks.alloc_rate = 0.0
+    await h.until(lambda: not h.tiles.pending() and not h.host_port.outstanding() and not h.window.hold,
+                  6000, "the traffic after the last reset to drain")
+    assert len(h.reuse.moves) > 0 and sum(port.reads_done for port in h.bank_host) > 0
+    h.finish()
+
+
+@cocotb.test()
+async def test_reset_one_cycle(dut):
+    """A reset of one cycle resets the unit as a longer one does: first with
+    the window enabled and an advance in flight, then at random points of full
+    traffic."""
+    h = await setup(dut)
+    h.banks.sweep_min, h.banks.sweep_max = 64, 150
+    for step in range(3):
+        await h.advance(step)
+    h.window.hold_rate = 1.0
+    await h.until(lambda: h.window.hold, 10, "a hold")
+    h.window.hold_rate = 0.0
+    await h.until(lambda: h.window.enable, 100, "the window enable")
+    h.window.work_rate = 0.1
+    h.host_port.read_rate = 0.05
+    h.host_port.write_rate = 0.05
+    h.errors.rate = 0.05
+    await h.cycles(200)
+    h.tiles.request(1, 2)
+    await h.until(lambda: val(dut.gen) == 4, 50, "the move to 4")
+    assert h.window.enable and not h.window.hold and h.tiles.pending()
+    await h.reset(cycles=1)
+    assert val(dut.gen) == 0, "generation not 0 after a one-cycle reset"
+    assert not val(dut.bank_window_enable), "window still enabled toward the banks after a one-cycle reset"
+
+    for round_index in range(4):
+        h.tiles.rate = 0.03
+        h.banks.alloc_rate = 0.05
+        h.host_port.read_rate = 0.05
+        h.host_port.write_rate = 0.05
+        h.window.hold_rate = 0.01
+        h.window.work_rate = 0.1
+        h.errors.rate = 0.05
+        await h.cycles(h.rng.randint(300, 1500))
+        if round_index == 3:
+            break
+        await h.reset(cycles=1)
+        assert val(dut.gen) == 0, "generation not 0 after a one-cycle reset"
     h.tiles.rate = 0.0
     h.host_port.read_rate = 0.0
     h.host_port.write_rate = 0.0

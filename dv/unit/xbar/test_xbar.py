@@ -292,6 +292,24 @@ async def reset_under_traffic(dut):
     bench.finish()
 
 
+
+@cocotb.test()
+async def reset_one_cycle_under_traffic(dut):
+    """A reset of one cycle in mid-traffic empties every queue as a longer one does."""
+    bench = Bench(dut, seed_of(16))
+    model = bench.model
+    await bench.start()
+    busy = Phase(cycles=500, issue=0.9, bank_ready=0.4, rsp_ready=0.3, gap=0.3)
+    for round_idx in range(4):
+        await bench.run(busy)
+        # rst_n low at one rising edge
+        await bench.reset(0)
+        single_load(model, round_idx, (round_idx + 2) % N_BANK, 0x50 + round_idx)
+        await bench.run(Phase(cycles=1, issue=0.0))
+    await bench.run(busy)
+    await bench.drain()
+    bench.finish()
+
 @cocotb.test()
 async def full_rate(dut):
     """Every bank and port always ready, tiles issuing every cycle without gaps."""
