@@ -893,6 +893,17 @@ assertions at its end, with any bookkeeping beside them under ``ifndef
 SYNTHESIS``. They run in every unit and top-level test, because both runners
 build with ``--assert``.
 
+Every assertion is disabled while ``i_rst_n`` is low, and an evaluation over
+several cycles (``|=>``, ``##1``) that includes a reset edge is dropped with
+it. A check that compares with the previous cycle in its first cycle
+(``$past``, ``$stable``, ``$rose``, ``$fell``) would still see the cycle
+before the reset edge right after a reset of one cycle. Such checks therefore
+have ``past_valid_r`` in their antecedent, a register of the module's own
+under ``ifndef SYNTHESIS`` that is low in the first cycle after reset. It sits
+in the antecedent rather than in the disable condition because a disable
+condition uses current values, not sampled ones, and would already see the
+register high in that cycle.
+
 ================================  ========================================================
 Module                            Assertions
 ================================  ========================================================

@@ -394,6 +394,19 @@ module rl_l2_pipe_data
   endfunction
 
 `ifndef SYNTHESIS
+  // Low in the first cycle after reset, when $past still returns the cycle
+  // before the reset edge. Checks that look back a cycle take it into their
+  // antecedent, because a disable condition is not sampled.
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= 1'b0;
+    end else begin
+      past_valid_r <= 1'b1;
+    end
+  end
+
   a_atomic_forward_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     atom_valid && i_p4.forward |-> i_p5.valid && (i_p5.act == ACT_ATOMIC)
@@ -405,7 +418,8 @@ module rl_l2_pipe_data
     $error("rl_l2_pipe_data: atomic forwarded from anything but the atomic just ahead on its word");
 
   a_atomic_read_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) atom_valid && !i_p4.forward |-> (($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r && atom_valid && !i_p4.forward |-> (($past(
       col_rd
   ) & i_p4.desc.hdr.sectors) != '0))
   else $error("rl_l2_pipe_data: atomic without its sector read at P3");

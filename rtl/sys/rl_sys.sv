@@ -257,13 +257,27 @@ module rl_sys
   );
 
 `ifndef SYNTHESIS
+  // Low in the first cycle after reset, when $past still returns the cycle
+  // before the reset edge. Checks that look back a cycle take it into their
+  // antecedent, because a disable condition is not sampled.
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= 1'b0;
+    end else begin
+      past_valid_r <= 1'b1;
+    end
+  end
+
   a_idle_under_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_window_idle |-> window_hold_r && (busy_r == '0))
   else $error("rl_sys: window idle reported without a settled hold");
 
   a_idle_not_at_rise :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_window_hold) |-> !o_window_idle)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r && $rose(i_window_hold) |-> !o_window_idle)
   else $error("rl_sys: window idle in the cycle the hold rose");
 
   a_window_frozen :
@@ -275,11 +289,8 @@ module rl_sys
   else $error("rl_sys: window base or limit changed while enabled");
 
   a_enable_under_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
-      window_enable_r
-  ) |-> $past(
-      window_hold_r
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r && !$stable(window_enable_r) |-> $past(window_hold_r))
   else $error("rl_sys: window enable changed toward the banks without a hold");
 
   a_one_wt_err :

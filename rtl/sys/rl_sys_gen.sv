@@ -187,6 +187,19 @@ module rl_sys_gen
   end
 
 `ifndef SYNTHESIS
+  // Low in the first cycle after reset, when $past still returns the cycle
+  // before the reset edge. Checks that look back a cycle take it into their
+  // antecedent, because a disable condition is not sampled.
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= 1'b0;
+    end else begin
+      past_valid_r <= 1'b1;
+    end
+  end
+
   a_move_to_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) move |-> !retired_r[gen_next])
   else $error("rl_sys_gen: generation moved to a value that is not free");
@@ -212,9 +225,8 @@ module rl_sys_gen
   else $error("rl_sys_gen: advance done without a request");
 
   a_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (($past(
-      i_acq_req & ~o_acq_done
-  ) & ~i_acq_req) == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r |-> (($past(i_acq_req & ~o_acq_done) & ~i_acq_req) == '0))
   else $error("rl_sys_gen: advance request dropped before its done");
 
   a_batch_requests :
@@ -231,12 +243,13 @@ module rl_sys_gen
   else $error("rl_sys_gen: bank finished one sweep twice");
 
   a_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (done_r & $past(done_r)) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r |-> ((done_r & $past(done_r)) == '0))
   else $error("rl_sys_gen: two dones for one request");
 
   a_gen_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (gen_r != $past(gen_r)) |-> (gen_r == $past(gen_next)))
+    past_valid_r && (gen_r != $past(gen_r)) |-> (gen_r == $past(gen_next)))
   else $error("rl_sys_gen: generation moved by more than one");
 
   a_start_idle :

@@ -88,6 +88,19 @@ module rl_xbar
   endclocking
   default disable iff (!i_rst_n);
 
+  // Low in the first cycle after reset, when $past still returns the cycle
+  // before the reset edge. Checks that look back a cycle take it into their
+  // antecedent, because a disable condition is not sampled.
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= 1'b0;
+    end else begin
+      past_valid_r <= 1'b1;
+    end
+  end
+
   logic [  N_CU-1:0]           check_req_wait;
   logic [  N_CU-1:0]           check_rsp_wait;
   logic [N_BANK-1:0]           check_bank_wait;
@@ -152,7 +165,7 @@ module rl_xbar
     else $error("rl_xbar: request to bank %0d changed while stalled", bank);
 
     a_grant_valid :
-    assert property ((req_grant[bank] != '0) |-> $past(check_bank_last[bank]))
+    assert property (past_valid_r && (req_grant[bank] != '0) |-> $past(check_bank_last[bank]))
     else $error("rl_xbar: grant at bank %0d without a taken last beat", bank);
   end
 `endif

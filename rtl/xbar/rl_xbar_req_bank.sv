@@ -181,7 +181,22 @@ module rl_xbar_req_bank
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n); a_queue_no_overflow :
+  default disable iff (!i_rst_n);
+
+  // Low in the first cycle after reset, when $past still returns the cycle
+  // before the reset edge. Checks that look back a cycle take it into their
+  // antecedent, because a disable condition is not sampled.
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= 1'b0;
+    end else begin
+      past_valid_r <= 1'b1;
+    end
+  end
+
+  a_queue_no_overflow :
   assert property ((i_push & queue_full) == '0)
   else $error("rl_xbar_req_bank: push into a full source queue");
 
@@ -214,7 +229,7 @@ module rl_xbar_req_bank
   else $error("rl_xbar_req_bank: request changed while waiting for the bank");
 
   a_grant_take :
-  assert property ((grant_r != '0) |-> $past(take && out_beat_r.last))
+  assert property (past_valid_r && (grant_r != '0) |-> $past(take && out_beat_r.last))
   else $error("rl_xbar_req_bank: grant without a taken last beat");
 
   a_grant_onehot :
