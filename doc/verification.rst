@@ -214,12 +214,24 @@ each log in ``build/sim/tests/<test>/sim.log``. It fails when a test fails
 that is not a known failure, the build fails, no test ran or a target test
 recorded no usable figure.
 
-``dv/cocotb/known_failures.txt`` lists tests expected to fail, each with a
-tab and the reason. A listed test still runs. When it fails, it is reported as
-a known failure and counts neither as failed nor in the exit status, and when
-it passes, its line says so and the entry can go. A listed test that never
-started counts as failed. The release lists ``test_target_fence_latency_warps``
-(see Targets).
+``dv/cocotb/known_failures.txt`` lists tests expected to fail. A line gives the
+test, the start of its failure message with ``{}`` in place of the figure, a
+bound on that figure (``at most N`` or ``at least N``) and the reason,
+separated by tabs. A listed test still runs, and its failure is accepted only
+when it is the test's one failure, an ``AssertionError`` whose message begins
+with the listed text, and the figure in it is within the bound. Such a failure
+is reported as a known failure and counts neither as failed nor in the exit
+status. Any other failure of a listed test fails the run as it would for any
+other test: a time-out, a crash, the watchdog, a scoreboard or model mismatch,
+another assertion, or the listed assertion with a figure beyond its bound. So
+does a listed test that never started. When a listed test passes, its line
+says so and the entry can go.
+
+The release lists ``test_target_fence_latency_warps`` (see Targets). Its
+latency check fails with a message that begins ``fence latency above target:
+worst N cycles``, and the list accepts it for N of at most 12. Every other
+check of the test, such as a fence answered before its warp's older stores
+were acknowledged, a wrong answer or a request never answered, fails the run.
 
 The directed tests of ``test_top.py`` cover hits and misses (each miss
 fetches once as one four-beat burst, and six lines of one L1 set evict each
@@ -657,7 +669,9 @@ are under 90%, when a unit or top-level test left no data, when an RTL file
 with procedural code has no points, when a line of the data, lcov file or
 exclusion list cannot be parsed or the lcov file and the data disagree, when
 an exclusion matches nothing, when a cover point has no data, a count of 0 or
-no label, or when a suite fails (a listed known failure does not).
+no label, or when a suite fails. The top-level suite runs through
+``run_tests.py`` with the same known-failure rule, so a listed test fails the
+step unless its failure is the listed assertion within its bound.
 
 ==========================================  ======================  ====================
 Build                                       Lines                   Branches

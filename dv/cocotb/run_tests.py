@@ -10,6 +10,7 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+from xml.etree import ElementTree
 
 import cocotb_tools.runner
 from cocotb_tools.check_results import get_results
@@ -20,6 +21,8 @@ ROOT = HERE.parents[1]
 TOPLEVEL = "rl_tb_top"
 TEST_TIMEOUT_S = 900
 KNOWN_FAILURES = HERE / "known_failures.txt"
+FIGURE = r"[0-9]+(?:\.[0-9]+)?"
+LISTED_BOUND = re.compile(f"(at most|at least) ({FIGURE})")
 
 BUILD_ARGS = [
     "--assert",
@@ -89,19 +92,56 @@ def ordered(names):
     return sorted(names, key=lambda name: (rank(name), name))
 
 
+def number_of(text):
+    value = float(text)
+    return int(value) if value.is_integer() else value
+
+
 def known_failures():
-    """Listed test name to reason. A line is the name, a tab and the reason."""
+    """Listed test name to its entry. A line is the name, the failure message with {} in place of
+    the figure, the bound on that figure ("at most N" or "at least N") and the reason, separated
+    by tabs."""
     listed = {}
     if not KNOWN_FAILURES.exists():
         return listed
     for number, line in enumerate(KNOWN_FAILURES.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
-        name, tab, reason = line.partition("\t")
-        if not tab or not name.strip() or not reason.strip():
-            raise ValueError(f"{KNOWN_FAILURES.name} line {number}: expected a test name, a tab and a reason")
-        listed[name.strip()] = reason.strip()
+        fields = [field.strip() for field in line.split("\t")]
+        bound = LISTED_BOUND.fullmatch(fields[2]) if len(fields) == 4 else None
+        if bound is None or not all(fields) or fields[1].count("{}") != 1:
+            raise ValueError(f"{KNOWN_FAILURES.name} line {number}: expected a test name, a failure message "
+                             "with {} for its figure, a bound (at most N or at least N) and a reason, "
+                             "separated by tabs")
+        name, message, _, reason = fields
+        before, _, after = message.partition("{}")
+        pattern = re.compile(re.escape(before) + f"({FIGURE})" + re.escape(after))
+        listed[name] = dict(message=message, pattern=pattern, bound=bound.group(1), limit=number_of(bound.group(2)),
+                            reason=reason)
     return listed
+
+
+def failures_of(results):
+    """Exception type and message of every failed or errored test case of a results file."""
+    found = []
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        for element in (case.find("failure"), case.find("error")):
+            if element is not None:
+                found.append((element.get("type", ""), element.get("message", "")))
+    return found
+
+
+def listed_figure(entry, failures):
+    """The figure of a failure that is exactly the listed assertion within its bound, else None.
+    A time-out, a crash, a watchdog or any other assertion never matches."""
+    if len(failures) != 1 or failures[0][0] != "AssertionError":
+        return None
+    match = entry["pattern"].match(failures[0][1])
+    if match is None:
+        return None
+    figure = number_of(match.group(1))
+    within = figure <= entry["limit"] if entry["bound"] == "at most" else figure >= entry["limit"]
+    return figure if within else None
 
 
 def build(build_dir, jobs, coverage=False, replace=()):
@@ -282,9 +322,20 @@ def main():
             if name in listed and ok:
                 print(f"passed (listed as known failure) {name} {seconds:.0f} s", flush=True)
                 passed.append(name)
-            elif name in listed and ran:
-                print(f"known failure {name} {seconds:.0f} s{note}: {listed[name]}", flush=True)
-                expected.append(name)
+            elif name in listed and ran and not reason:
+                entry = listed[name]
+                failures = failures_of(build_dir / "tests" / name / "results.xml")
+                figure = listed_figure(entry, failures)
+                if figure is not None:
+                    print(f"known failure {name} {seconds:.0f} s ({shown(figure)}, listed {entry['bound']} "
+                          f"{shown(entry['limit'])}): {entry['reason']}", flush=True)
+                    expected.append(name)
+                else:
+                    got = "; ".join(f"{kind}: {message.splitlines()[0] if message else ''}"
+                                    for kind, message in failures)
+                    print(f"FAIL {name} {seconds:.0f} s (not the listed failure \"{entry['message']}\" "
+                          f"{entry['bound']} {shown(entry['limit'])}: {got})", flush=True)
+                    failed.append(name)
             else:
                 print(f"{'PASS' if ok else 'FAIL'} {name} {seconds:.0f} s{note}", flush=True)
                 (passed if ok else failed).append(name)
