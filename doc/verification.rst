@@ -415,8 +415,9 @@ is off.
 The tests cover the register map, reset values and refused accesses, window
 enable, first-error capture, ``o_irq`` one cycle after its cause, every
 counter exact over random traffic, coherent high words, ``CYCLES`` after
-reset, ``RELEASE_WAIT_MAX`` with ``FREEZE``, one generation advance modulo 16
-per system acquire, design-review finding 10 and case R6.
+reset, ``RELEASE_WAIT_MAX`` with ``FREEZE`` and after a wait of more than
+131,072 cycles (it must read 65,535), one generation advance modulo 16 per
+system acquire, design-review finding 10 and case R6.
 
 When a unit reports an error cannot be seen at the ports, so the status is
 read a few cycles after the error response. An error reported in the cycle of

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import Event, RisingEdge
 from cocotbext.apb.constants import ApbProt
 
-from rl_env import N_DRAM, Env, fence, line_of, load, store
+from rl_env import N_DRAM, WATCHDOG_CYCLES, Env, fence, line_of, load, store
 from rl_types import LINE_BYTES, N_BANK, N_CU, N_WARP, Op, Scope, Sem, bank_of
 from test_top import l2_set_mates, lines_from, random_atomic, random_store
 
@@ -885,6 +885,7 @@ async def test_cycles_after_reset(dut):
 
 
 WAIT_WINDOW_BASE = 0x80_0000_0000
+RELEASE_WAIT_FULL = 0xFFFF
 
 
 async def held_release(env, log, warp, line, hold, store_release=False):
@@ -917,9 +918,8 @@ def wait_bounds(log, issue):
     return max(0, max(acks) - issue.accept_cycle - RELEASE_SLACK), answered - issue.accept_cycle
 
 
-@cocotb.test()
-async def test_release_wait_freeze(dut):
-    env, mon = await setup(dut, 508, latency=20)
+async def wait_window(env, mon):
+    """Opens a window of 512 lines and returns four of them, with host and DRAM contents set."""
     await env.cycles(80)
     env.set_host_latency(10)
     base = WAIT_WINDOW_BASE
@@ -932,6 +932,13 @@ async def test_release_wait_freeze(dut):
     lines = [line_of((base >> 7) + index) for index in range(4)]
     env.host_fill_random(lines)
     env.fill_random([line_of(0x50000 + warp) for warp in range(48)])
+    return lines
+
+
+@cocotb.test()
+async def test_release_wait_freeze(dut):
+    env, mon = await setup(dut, 508, latency=20)
+    lines = await wait_window(env, mon)
     log = TrafficLog(env)
     await mon.write(CNT_CTRL, CNT_CLEAR)
 
@@ -964,6 +971,29 @@ async def test_release_wait_freeze(dut):
                                      "must not count)")
     env.log.info("RELEASE_WAIT_MAX: %d counted, %d after the frozen waits of at least %d, %d after FREEZE",
                  taken, taken, frozen_lower, value)
+    await env.drain()
+    mon.check()
+    await env.finish()
+
+
+@cocotb.test()
+async def test_release_wait_saturates(dut):
+    """A release that waits more than twice the register's range reads as 65,535."""
+    env, mon = await setup(dut, 509, latency=20)
+    lines = await wait_window(env, mon)
+    log = TrafficLog(env)
+    await mon.write(CNT_CTRL, CNT_CLEAR)
+
+    # The store and the fence stay outstanding for the whole hold
+    env.watchdog = None
+    issue = await held_release(env, log, 1, lines[0], 131_100)
+    env.watchdog = WATCHDOG_CYCLES
+    lower, upper = wait_bounds(log, issue)
+    assert lower > RELEASE_WAIT_FULL, f"the release waited only {lower} to {upper} cycles"
+    value = await mon.read(RELEASE_WAIT_MAX)
+    env.log.info("RELEASE_WAIT_MAX %d after a release wait of %d to %d cycles", value, lower, upper)
+    assert value == RELEASE_WAIT_FULL, (f"RELEASE_WAIT_MAX {value} after a release wait of {lower} to {upper} "
+                                        f"cycles, expected {RELEASE_WAIT_FULL}")
     await env.drain()
     mon.check()
     await env.finish()
