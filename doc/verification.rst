@@ -625,7 +625,7 @@ Unit         Top                                                       Tests
 ``xbar``     ``rl_xbar``                                               5
 ``l1``       ``tb_l1``, with the tile tests (``test_l1``) and the      28
              scope engine tests (``test_scope``)
-``l2``       ``tb_l2_bank``                                            33
+``l2``       ``tb_l2_bank``                                            34
 ``l2_mshr``  ``tb_l2_mshr``                                            12
 ``l2_wt``    ``tb_l2_wt``                                              6
 ``atom``     ``rl_l2_atom``, against softfloatpy and a Python model    8
@@ -641,9 +641,10 @@ bank pipeline note.
 ``make test-units`` runs every unit at the product sizes, and the ``l1`` and
 ``l2`` suites once more at the ``RL_LAYOUT`` sizes that ``make pnr`` lays
 out, with the counts read from ``rl_pkg`` by ``dv/unit/sizes.py``. At those
-sizes 16 MSHRs per bank cannot cover a 200-cycle memory, so ``test_stream`` of
-the ``l2`` suite is an expected failure in that build only. CI runs the unit
-suites at the product sizes only, inside ``make coverage``, so the
+sizes the banks cannot cover a 200-cycle memory, so ``test_stream`` of the
+``l2`` suite holds that build to the lower figures it measured (L2 bank
+pipeline note, Unit tests). No unit test is an expected failure. CI runs the
+unit suites at the product sizes only, inside ``make coverage``, so the
 ``RL_LAYOUT`` runs belong to ``make test`` alone.
 
 Coverage
@@ -993,8 +994,8 @@ target fails unless every row it runs is killed. It runs the rows of
 
 The 38 rows cover the common blocks, the crossbar, the L1 tile and scope
 engine, the L2 bank, MSHR files and atomic ALU, the register block and the
-system-scope unit. Rows 19 and 20 are waived in ``waivers.tsv``, which may
-hold at most two rows. Rows 33 and 35 cannot change what the block does and
+system-scope unit. Row 20 is waived in ``waivers.tsv``, which may hold at
+most two rows. Rows 33 and 35 cannot change what the block does and
 are listed in ``equivalent.tsv``. ``make mutants`` runs neither waived nor
 equivalent rows. ``dv/mutants/prove.py`` proves rows 33 and 35 equivalent
 with eqy or the Yosys equivalence passes and is run by hand. The

@@ -1,6 +1,7 @@
 """Bank-level tests of rl_l2_bank against a byte model of memory."""
 
 import logging
+import os
 import random
 import sys
 from pathlib import Path
@@ -570,30 +571,57 @@ def line(set_idx, tag):
     return laddr_of(0, set_idx, tag)
 
 
-def plru_touch(bits, way):
-    node = 0
-    for level in range(3, -1, -1):
-        bit = (way >> level) & 1
-        bits = (bits & ~(1 << node)) | ((1 - bit) << node)
-        node = 2 * node + 1 + bit
-    return bits
+class SetModel:
+    """Lines and victim choice of one set. The victim is the lowest invalid way, else the tree
+    pseudo-LRU way, both among the ways that no MSHR holds. Every node of the tree points at its
+    less recently used half and turns aside only when that half has no candidate, and a touch
+    points every node on the way's path away from it."""
 
+    WAYS = 16
 
-def plru_pick(bits, cand):
-    way = 0
-    node = 0
-    for level in range(3, -1, -1):
-        group = [leaf for leaf in range(16) if leaf >> (level + 1) == way >> (level + 1)]
-        right = any(cand >> leaf & 1 for leaf in group if leaf >> level & 1)
-        left = any(cand >> leaf & 1 for leaf in group if not leaf >> level & 1)
-        go_right = (bits >> node) & 1
-        if go_right and not right:
-            go_right = 0
-        elif not go_right and not left:
-            go_right = 1
-        way |= go_right << level
-        node = 2 * node + 1 + go_right
-    return way
+    def __init__(self):
+        self.lines = [None] * self.WAYS
+        # Nodes, named by their first way and width, that point at their upper half
+        self.upper = set()
+
+    def touch(self, way):
+        first, width = 0, self.WAYS
+        while width > 1:
+            half = width // 2
+            node = (first, width)
+            if way >= first + half:
+                self.upper.discard(node)
+                first += half
+            else:
+                self.upper.add(node)
+            width = half
+
+    def victim(self, held=()):
+        candidates = [way for way in range(self.WAYS) if way not in held]
+        invalid = [way for way in candidates if self.lines[way] is None]
+        if invalid:
+            return invalid[0]
+        first, width = 0, self.WAYS
+        while width > 1:
+            half = width // 2
+            upper = (first, width) in self.upper
+            side = range(first + half, first + width) if upper else range(first, first + half)
+            if not any(way in side for way in candidates):
+                upper = not upper
+            first += half if upper else 0
+            width = half
+        return first
+
+    def install(self, laddr, held=()):
+        """Places a line in the victim way and touches it; returns the way and the line it replaced."""
+        way = self.victim(held)
+        old = self.lines[way]
+        self.lines[way] = laddr
+        self.touch(way)
+        return way, old
+
+    def way_of(self, laddr):
+        return self.lines.index(laddr)
 
 
 @cocotb.test()
@@ -675,19 +703,18 @@ async def test_victim_in_use(dut):
     bench = Bench(dut)
     await bench.start()
     set_idx = 21
-    bits = 0
+    model = SetModel()
     for tag in range(16):
         bench.load(line(set_idx, tag), 0xF)
-        bits = plru_touch(bits, tag)
+        model.install(line(set_idx, tag))
     await bench.drain()
     bench.latency = 300
-    held = 0
+    held = set()
     for tag in range(16, 31):
-        way = plru_pick(bits, 0xFFFF & ~held)
-        held |= 1 << way
-        bits = plru_touch(bits, way)
+        way, _ = model.install(line(set_idx, tag), held)
+        held.add(way)
         bench.load(line(set_idx, tag), 0x1)
-    free_way = (0xFFFF & ~held).bit_length() - 1
+    free_way = max(set(range(16)) - held)
     bench.store(line(set_idx, free_way), 0xF)
     bench.load(line(set_idx, 31), 0x1)
     bench.load(line(set_idx, 32), 0x1)
@@ -696,6 +723,56 @@ async def test_victim_in_use(dut):
     for tag in (free_way, 31, 32):
         bench.load(line(set_idx, tag), 0xF)
     await bench.drain()
+
+
+@cocotb.test()
+async def test_victim_miss_outstanding(dut):
+    """Misses to a full set of dirty lines while the set's earlier misses wait for their fills.
+    Each victim must be the one the set model picks, which the write-backs show."""
+    bench = Bench(dut)
+    await bench.start()
+    # Sets 16 apart share a set at the layout sizes
+    for round_index, set_idx in enumerate((4, 9, 14, 3, 8, 13)):
+        model = SetModel()
+        for tag in range(16):
+            bench.store(line(set_idx, tag), 0xF)
+            model.install(line(set_idx, tag))
+        # Round 0 leaves every node pointing at its lower half: the first miss takes way 0 and
+        # the second way 8. Later rounds stir the order with store hits first.
+        if round_index:
+            for _ in range(random.randrange(4, 24)):
+                laddr = line(set_idx, random.randrange(16))
+                bench.store(laddr, random.randrange(1, 16))
+                model.touch(model.way_of(laddr))
+        await bench.drain()
+        await ClockCycles(dut.clk, 20)
+
+        # Long fills keep every miss of the round outstanding until the last has been decided
+        bench.set_mem_latency(250)
+        writes = len(bench.writes)
+        beats = bench.r_beats
+        held = set()
+        evicted = []
+        misses = 2 if round_index == 0 else random.randint(2, min(3, SIZES["L2_WB"]))
+        for tag in range(16, 16 + misses):
+            laddr = line(set_idx, tag)
+            way, old = model.install(laddr, held)
+            held.add(way)
+            evicted.append(old)
+            if (round_index + tag) % 2:
+                bench.random_atomic(laddr)
+            else:
+                bench.load(laddr, random.randrange(1, 16))
+            await ClockCycles(dut.clk, 30)
+        assert bench.r_beats == beats, "a fill returned before the last miss of the round was sent"
+        await bench.drain(40000)
+        bench.set_mem_latency(0)
+        await ClockCycles(dut.clk, 200)
+        written = [write["laddr"] for write in bench.writes[writes:]]
+        ways = [model.way_of(line(set_idx, tag)) for tag in range(16, 16 + misses)]
+        assert sorted(written) == sorted(evicted), (
+            f"set {set_idx}: the misses should take ways {ways} and write back "
+            f"{[hex(laddr) for laddr in evicted]}, the bank wrote back {[hex(laddr) for laddr in written]}")
 
 
 @cocotb.test()
@@ -906,14 +983,14 @@ async def test_atomic_dirty_evict_cas(dut):
     lines = [line(set_idx, tag) for tag in range(40)]
 
     # Sixteen dirty partial lines, way w holding tag w; sector 1 of each is partial
-    bits = 0
-    for way, laddr in enumerate(lines[:16]):
+    model = SetModel()
+    for laddr in lines[:16]:
         bench.store(laddr, 0x2, mask=partial_mask(0x2))
-        bits = plru_touch(bits, way)
+        model.install(laddr)
     await bench.drain()
 
     bench.latency = 40
-    victim = plru_pick(bits, 0xFFFF)
+    victim = model.victim()
     others = [way for way in range(16) if way != victim][:4]
     # The load evicts the pseudo-LRU line while a CAS right behind it needs its
     # partial sector; more CAS to partial sectors of lines that stay
@@ -1121,10 +1198,10 @@ async def test_store_dirty_victim(dut):
         assert not bench.reads, f"read bursts {bench.reads} for stores"
 
     # Sixteen dirty partial lines fill the set, way w holding tag w
-    bits = 0
-    for way, laddr in enumerate(lines[:16]):
+    model = SetModel()
+    for laddr in lines[:16]:
         partial_store(laddr)
-        bits = plru_touch(bits, way)
+        model.install(laddr)
     await bench.drain()
 
     # A seventeenth store evicts the pseudo-LRU way
@@ -1132,7 +1209,7 @@ async def test_store_dirty_victim(dut):
     await bench.drain()
     await written_back(1)
     check_writes(1)
-    victim = lines[plru_pick(bits, 0xFFFF)]
+    victim = model.lines[model.victim()]
     assert bench.writes[0]["laddr"] == victim, f"victim {bench.writes[0]['laddr']:#x}, not {victim:#x}"
     assert bench.store_evictions == 1, bench.store_evictions
 
@@ -1199,11 +1276,21 @@ async def stream_lines(bench, first, cap):
     return busy, lines
 
 
-# Streaming a 200-cycle memory needs the product's MSHR count, so a build with
-# fewer MSHRs (RL_LAYOUT) is expected to miss the figures below
-@cocotb.test(expect_fail=SIZES["L2_MSHRS"] < package_sizes("")["L2_MSHRS"])
+# Floors of lines in flight per bank and of R data busy. The layout sizes keep too few lines in
+# flight to cover a 200-cycle memory, so that build is held to the figures it measured (9.4 lines
+# and 0.334 in both runs) rather than to the product's.
+STREAM_FLOORS = {
+    "": dict(lines=23, busy=0.85),
+    "RL_LAYOUT": dict(lines=9, busy=0.33),
+}
+
+
+@cocotb.test()
 async def test_stream(dut):
     """Both banks of one DRAM port stream misses from a 200-cycle pipelined memory."""
+    size_set = os.environ.get("RL_SIZE", "")
+    assert size_set in STREAM_FLOORS, f"no streaming floors for size set {size_set!r}"
+    floors = STREAM_FLOORS[size_set]
     bench = Bench(dut)
     bench.credit_delay = (1, 2)
     await bench.start()
@@ -1216,9 +1303,9 @@ async def test_stream(dut):
     busy_capped, lines_capped = await stream_lines(bench, size, 25)
     dut._log.info("R data busy %.3f with %.1f/%.1f lines in flight, %.3f with %.1f/%.1f",
                   busy_open, *lines_open, busy_capped, *lines_capped)
-    assert min(lines_open) >= 23, f"only {lines_open} lines in flight"
-    assert busy_open >= 0.85, f"R data busy {busy_open:.3f}"
-    assert busy_capped >= 0.85, f"R data busy {busy_capped:.3f} with {lines_capped} lines in flight"
+    assert min(lines_open) >= floors["lines"], f"only {lines_open} lines in flight"
+    assert busy_open >= floors["busy"], f"R data busy {busy_open:.3f}"
+    assert busy_capped >= floors["busy"], f"R data busy {busy_capped:.3f} with {lines_capped} lines in flight"
 
 
 # Host window, generations and scrubber

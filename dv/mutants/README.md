@@ -55,16 +55,23 @@ rows are those proved by `prove.py` (see below).
 
 | Rows | Killed | Equivalent | Waived |
 | --- | --- | --- | --- |
-| 1 to 29 | 27 | 0 | 2 (19, 20) |
+| 1 to 29 | 28 | 0 | 1 (20) |
 | 31 to 38 | 6 | 2 (33, 35) | 0 |
 | 40 | 1 | 0 | 0 |
 
 Three of the new rows survived their first test. Row 38 (the interrupt
 register set in reset) is killed by `test_irq_low_in_reset`, which was added
 for it, and the row now names that test. Rows 33 and 35 cannot change what the
-block does, and `prove.py` proves them equivalent (see below). The two
-survivors of the first draw are waived with their reasons in `waivers.tsv`,
-and the table allows no more than two waivers.
+block does, and `prove.py` proves them equivalent (see below).
+
+Two rows of the first draw survived their first test. Row 19 drops the
+pseudo-LRU touch that a load or atomic miss gives the way it allocates. That
+way is held by the MSHR until its fill, but the touch still steers the tree.
+In a full set whose tree bits are all zero, a miss takes way 0, and a second
+miss while the first waits takes way 8 with the touch and way 1 without it.
+`test_victim_miss_outstanding` was added for it and the row names that test.
+Row 20 is waived with its reason in `waivers.tsv`, and the table allows no
+more than two waivers.
 
 ## Equivalent rows
 
