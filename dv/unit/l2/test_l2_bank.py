@@ -733,10 +733,12 @@ async def test_victim_miss_outstanding(dut):
     await bench.start()
     # Sets 16 apart share a set at the layout sizes
     for round_index, set_idx in enumerate((4, 9, 14, 3, 8, 13)):
+        # One store at a time, because a store that replays can touch its way after younger ones
         model = SetModel()
         for tag in range(16):
             bench.store(line(set_idx, tag), 0xF)
             model.install(line(set_idx, tag))
+            await bench.drain()
         # Round 0 leaves every node pointing at its lower half: the first miss takes way 0 and
         # the second way 8. Later rounds stir the order with store hits first.
         if round_index:
@@ -744,7 +746,7 @@ async def test_victim_miss_outstanding(dut):
                 laddr = line(set_idx, random.randrange(16))
                 bench.store(laddr, random.randrange(1, 16))
                 model.touch(model.way_of(laddr))
-        await bench.drain()
+                await bench.drain()
         await ClockCycles(dut.clk, 20)
 
         # Long fills keep every miss of the round outstanding until the last has been decided
