@@ -731,7 +731,7 @@ async def test_victim_miss_outstanding(dut):
     Each victim must be the one the set model picks, which the write-backs show."""
     bench = Bench(dut)
     await bench.start()
-    # Sets 16 apart share a set at the layout sizes
+    # Six sets that stay apart at the layout sizes, which have 16
     for round_index, set_idx in enumerate((4, 9, 14, 3, 8, 13)):
         # One store at a time, because a store that replays can touch its way after younger ones
         model = SetModel()
