@@ -214,12 +214,24 @@ each log in ``build/sim/tests/<test>/sim.log``. It fails when a test fails
 that is not a known failure, the build fails, no test ran or a target test
 recorded no usable figure.
 
-``dv/cocotb/known_failures.txt`` lists tests expected to fail, each with a
-tab and the reason. A listed test still runs. When it fails, it is reported as
-a known failure and counts neither as failed nor in the exit status, and when
-it passes, its line says so and the entry can go. A listed test that never
-started counts as failed. The release lists ``test_target_fence_latency_warps``
-(see Targets).
+``dv/cocotb/known_failures.txt`` lists tests expected to fail. A line gives the
+test, the start of its failure message with ``{}`` in place of the figure, a
+bound on that figure (``at most N`` or ``at least N``) and the reason,
+separated by tabs. A listed test still runs, and its failure is accepted only
+when it is the test's one failure, an ``AssertionError`` whose message begins
+with the listed text, and the figure in it is within the bound. Such a failure
+is reported as a known failure and counts neither as failed nor in the exit
+status. Any other failure of a listed test fails the run as it would for any
+other test: a time-out, a crash, the watchdog, a scoreboard or model mismatch,
+another assertion, or the listed assertion with a figure beyond its bound. So
+does a listed test that never started. When a listed test passes, its line
+says so and the entry can go.
+
+The release lists ``test_target_fence_latency_warps`` (see Targets). Its
+latency check fails with a message that begins ``fence latency above target:
+worst N cycles``, and the list accepts it for N of at most 12. Every other
+check of the test, such as a fence answered before its warp's older stores
+were acknowledged, a wrong answer or a request never answered, fails the run.
 
 The directed tests of ``test_top.py`` cover hits and misses (each miss
 fetches once as one four-beat burst, and six lines of one L1 set evict each
@@ -403,8 +415,9 @@ is off.
 The tests cover the register map, reset values and refused accesses, window
 enable, first-error capture, ``o_irq`` one cycle after its cause, every
 counter exact over random traffic, coherent high words, ``CYCLES`` after
-reset, ``RELEASE_WAIT_MAX`` with ``FREEZE``, one generation advance modulo 16
-per system acquire, design-review finding 10 and case R6.
+reset, ``RELEASE_WAIT_MAX`` with ``FREEZE`` and after a wait of more than
+131,072 cycles (it must read 65,535), one generation advance modulo 16 per
+system acquire, design-review finding 10 and case R6.
 
 When a unit reports an error cannot be seen at the ports, so the status is
 read a few cycles after the error response. An error reported in the cycle of
@@ -612,7 +625,7 @@ Unit         Top                                                       Tests
 ``xbar``     ``rl_xbar``                                               5
 ``l1``       ``tb_l1``, with the tile tests (``test_l1``) and the      28
              scope engine tests (``test_scope``)
-``l2``       ``tb_l2_bank``                                            33
+``l2``       ``tb_l2_bank``                                            34
 ``l2_mshr``  ``tb_l2_mshr``                                            12
 ``l2_wt``    ``tb_l2_wt``                                              6
 ``atom``     ``rl_l2_atom``, against softfloatpy and a Python model    8
@@ -628,9 +641,10 @@ bank pipeline note.
 ``make test-units`` runs every unit at the product sizes, and the ``l1`` and
 ``l2`` suites once more at the ``RL_LAYOUT`` sizes that ``make pnr`` lays
 out, with the counts read from ``rl_pkg`` by ``dv/unit/sizes.py``. At those
-sizes 16 MSHRs per bank cannot cover a 200-cycle memory, so ``test_stream`` of
-the ``l2`` suite is an expected failure in that build only. CI runs the unit
-suites at the product sizes only, inside ``make coverage``, so the
+sizes the banks cannot cover a 200-cycle memory, so ``test_stream`` of the
+``l2`` suite holds that build to the lower figures it measured (L2 bank
+pipeline note, Unit tests). No unit test is an expected failure. CI runs the
+unit suites at the product sizes only, inside ``make coverage``, so the
 ``RL_LAYOUT`` runs belong to ``make test`` alone.
 
 Coverage
@@ -657,7 +671,9 @@ are under 90%, when a unit or top-level test left no data, when an RTL file
 with procedural code has no points, when a line of the data, lcov file or
 exclusion list cannot be parsed or the lcov file and the data disagree, when
 an exclusion matches nothing, when a cover point has no data, a count of 0 or
-no label, or when a suite fails (a listed known failure does not).
+no label, or when a suite fails. The top-level suite runs through
+``run_tests.py`` with the same known-failure rule, so a listed test fails the
+step unless its failure is the listed assertion within its bound.
 
 ==========================================  ======================  ====================
 Build                                       Lines                   Branches
@@ -990,8 +1006,8 @@ target fails unless every row it runs is killed. It runs the rows of
 
 The 38 rows cover the common blocks, the crossbar, the L1 tile and scope
 engine, the L2 bank, MSHR files and atomic ALU, the register block and the
-system-scope unit. Rows 19 and 20 are waived in ``waivers.tsv``, which may
-hold at most two rows. Rows 33 and 35 cannot change what the block does and
+system-scope unit. Row 20 is waived in ``waivers.tsv``, which may hold at
+most two rows. Rows 33 and 35 cannot change what the block does and
 are listed in ``equivalent.tsv``. ``make mutants`` runs neither waived nor
 equivalent rows. ``dv/mutants/prove.py`` proves rows 33 and 35 equivalent
 with eqy or the Yosys equivalence passes and is run by hand. The
