@@ -22,7 +22,7 @@ RTL_FILES  := $(shell grep -v '^\s*\(#\|$$\)' rtl/rl.f)
 MACRO_VIEW := syn/asap7_macros.sv
 TOP        := rl_top
 
-.PHONY: all ci lint lint-sim lint-syn elab test test-top test-model test-units model help
+.PHONY: all ci lint lint-sim lint-syn elab test test-top test-top-formal test-model test-units model help
 
 all: ci
 
@@ -33,7 +33,7 @@ all: ci
 # when an earlier one failed, and is stopped after CI_STEP_LIMIT seconds. The
 # summary at the end gives each step's wall-clock time, CPU time (user and
 # system, all processes of the step) and result.
-CI_FIRST      := lint elab test-model formal
+CI_FIRST      := lint elab test-model test-top-formal formal
 CI_LAST       := mutants coverage
 CI_TIMES       = $(BUILD)/ci/times.tsv
 CI_STEP_LIMIT ?= 5400
@@ -95,10 +95,14 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c lint/elab.tcl
 
-test: test-model test-units test-top
+test: test-model test-units test-top test-top-formal
 
 test-top:
 	$(PYTHON) dv/cocotb/run_tests.py --build $(BUILD)/sim --jobs $(JOBS)
+
+# The top-level tests listed for the RL_FORMAL sizes, on a build of their own
+test-top-formal:
+	$(PYTHON) dv/cocotb/run_tests.py --build $(BUILD)/sim-formal --size RL_FORMAL --jobs $(JOBS)
 
 test-model:
 	$(PYTHON) -m pytest -q dv/cocotb/test_model_unit.py

@@ -36,6 +36,7 @@ AXI_BYTES = 32
 ADDR_BYTES = 1 << 40
 HOST_BYTES = 1 << 20
 LATENCY_MAX = 200
+HOST_LATENCY_MAX = 1000
 WATCHDOG_CYCLES = 4000
 
 # Host port addresses are checked against every window that was in effect this many cycles
@@ -48,6 +49,7 @@ CLOCK_HIGH_PS = 1563
 
 BEAT_MASK = (1 << BEAT_BYTES) - 1
 LINE_MASK = ~(LINE_BYTES - 1)
+SECTOR_MASK = ~(SECTOR_BYTES - 1)
 AXI_CACHE = 0b0011
 AXI_INCR = 1
 AXI_SIZE_32B = 5
@@ -662,6 +664,8 @@ class Env:
         self.reset_edges = 0
         self.since_release = 0
         self.read_error_lines = set()
+        self.read_error_sectors = set()
+        self.failed_lines = set()
         self.write_error_lines = set()
         self.reset_faults = []
         self.rst_low_at_edge = False
@@ -694,7 +698,7 @@ class Env:
             self._inject_errors(ram)
 
         self.sb = Scoreboard(self.read_byte, scope_built=SCOPE_ENGINE_BUILT, atomics_built=ATOMIC_UNIT_BUILT,
-                             read_error_lines=self.read_error_lines)
+                             read_error_lines=self.read_error_lines, failed_lines=self.failed_lines)
         self.cus = [CuDriver(self, cu) for cu in range(N_CU)]
         self.monitor = DramMonitor(self)
         self.host_monitor = HostMonitor(self)
@@ -804,8 +808,11 @@ class Env:
         plain_send = write_if.b_channel.send
         write_if.error_pending = False
 
+        # Loads of a line that had a read error may fail for the rest of the test
         async def read(address, length):
-            if address & LINE_MASK in env.read_error_lines:
+            line = address & LINE_MASK
+            if line in env.read_error_lines or address & SECTOR_MASK in env.read_error_sectors:
+                env.failed_lines.add(line)
                 raise IOError(f"injected read error at {address:#x}")
             return await plain_read(address, length)
 
@@ -833,7 +840,7 @@ class Env:
 
     def set_host_latency(self, cycles):
         """Cycles each host read and write address waits in its latency stage."""
-        assert 0 <= cycles <= LATENCY_MAX
+        assert 0 <= cycles <= HOST_LATENCY_MAX
         self.dut.host_latency.value = cycles
 
     async def vary_host_latency(self, period, low=0, high=LATENCY_MAX):

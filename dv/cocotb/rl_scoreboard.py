@@ -29,14 +29,16 @@ class Scoreboard:
 
     scope_built and atomics_built say whether the scope engine and the atomic unit exist. Until
     they do, fences, non-relaxed accesses and atomics must answer with an error. A load or
-    atomic to a line in read_error_lines may answer with an error (AXI read error on its fetch).
+    atomic to a line in read_error_lines may answer with an error (AXI read error on its fetch),
+    and so may one to a line in failed_lines, the lines that have had a read error so far.
     """
 
     def __init__(self, read_initial, scope_built=False, atomics_built=False, read_error_lines=None,
-                 check_contract=True):
+                 check_contract=True, failed_lines=None):
         self.scope_built = scope_built
         self.atomics_built = atomics_built
         self.read_error_lines = read_error_lines if read_error_lines is not None else set()
+        self.failed_lines = failed_lines if failed_lines is not None else set()
         self.check_contract = check_contract
         self.stats = {
             "requests": 0, "responses": 0, "beats": 0, "errors": 0, "expected_errors": 0,
@@ -212,7 +214,8 @@ class Scoreboard:
         return None
 
     def _read_error_allowed(self, req):
-        return req.op in (Op.LOAD, Op.ATOMIC) and req.line() in self.read_error_lines
+        line = req.line()
+        return req.op in (Op.LOAD, Op.ATOMIC) and (line in self.read_error_lines or line in self.failed_lines)
 
     def _complete(self, key, pending, cycle, err):
         del self.pending[key]

@@ -17,6 +17,7 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
+UNIT_DIR = ROOT / "dv" / "unit"
 TOPLEVEL = "rl_tb_top"
 TEST_TIMEOUT_S = 900
 KNOWN_FAILURES = HERE / "known_failures.txt"
@@ -33,6 +34,12 @@ BUILD_ARGS = [
 PLUSARGS = ["+verilator+rand+reset+2"]
 # With --coverage each test leaves coverage.dat in its test folder
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+# Tests that also run at a reduced size set of rl_pkg. They read the set's
+# counts through sizes.py, and every other test assumes the product sizes.
+SIZE_TESTS = {
+    "RL_FORMAL": ("test_window_hold_progress", "test_reset_one_cycle"),
+}
 
 # The requirements' targets: the test that measures each and the label of its figure
 TARGETS = {
@@ -104,7 +111,7 @@ def known_failures():
     return listed
 
 
-def build(build_dir, jobs, coverage=False, replace=()):
+def build(build_dir, jobs, coverage=False, replace=(), size=""):
     # The runner caps the C++ compile at four jobs unless told otherwise
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs
     runner = get_runner("verilator")
@@ -116,7 +123,8 @@ def build(build_dir, jobs, coverage=False, replace=()):
         runner.build(
             sources=[str(path) for path in sources(replace)],
             hdl_toplevel=TOPLEVEL,
-            build_args=BUILD_ARGS + extra + (COVERAGE_ARGS if coverage else []),
+            build_args=BUILD_ARGS + extra + (COVERAGE_ARGS if coverage else [])
+            + ([f"-D{size}"] if size else []),
             build_dir=build_dir / "verilator",
             timescale=("1ns", "1ps"),
             log_file=log,
@@ -129,7 +137,7 @@ def build(build_dir, jobs, coverage=False, replace=()):
     return True
 
 
-def run_one(build_dir, module, name):
+def run_one(build_dir, module, name, size=""):
     """Run one test in its own simulator process; returns (passed, ran, figures, seconds, reason).
     ran is false when the test never started, which no known-failure entry excuses."""
     test_dir = build_dir / "tests" / name
@@ -140,7 +148,7 @@ def run_one(build_dir, module, name):
         stale.unlink(missing_ok=True)
     start = time.time()
     command = [sys.executable, str(Path(__file__).resolve()), "--build", str(build_dir), "--worker", name,
-               "--module", module]
+               "--module", module, "--size", size]
     try:
         with open(test_dir / "sim.log", "w") as log:
             subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=TEST_TIMEOUT_S, check=False)
@@ -215,7 +223,10 @@ def summarize_targets(names, figures):
     return unmeasured, missed
 
 
-def worker(build_dir, module, name):
+def worker(build_dir, module, name, size=""):
+    # The simulator takes its Python path from ours
+    if str(UNIT_DIR) not in sys.path:
+        sys.path.append(str(UNIT_DIR))
     runner = get_runner("verilator")
     test_dir = build_dir / "tests" / name
     runner.test(
@@ -228,7 +239,7 @@ def worker(build_dir, module, name):
         results_xml=str(test_dir / "results.xml"),
         plusargs=PLUSARGS,
         seed=1,
-        extra_env={"RL_FIGURES": str(test_dir / "figures.json")},
+        extra_env={"RL_FIGURES": str(test_dir / "figures.json"), "RL_SIZE": size},
     )
 
 
@@ -238,6 +249,8 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "sim"), help="build folder")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="tests run in parallel")
     parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
+    parser.add_argument("--size", default="", choices=[""] + sorted(SIZE_TESTS),
+                        help="size set of rl_pkg to build with; runs only the tests listed for it")
     parser.add_argument("--replace", action="append", default=[], metavar="FILE=PATH",
                         help="build with PATH in place of the source FILE (planted faults)")
     parser.add_argument("--worker", help=argparse.SUPPRESS)
@@ -246,7 +259,7 @@ def main():
     build_dir = Path(args.build).resolve()
 
     if args.worker:
-        worker(build_dir, args.module, args.worker)
+        worker(build_dir, args.module, args.worker, args.size)
         return 0
 
     try:
@@ -256,16 +269,21 @@ def main():
         print(error)
         print("0 passed, 0 failed")
         return 1
-    names = ordered(args.tests or modules)
+    sized = SIZE_TESTS.get(args.size)
+    names = ordered(args.tests or (sized if sized is not None else modules))
     unknown = [name for name in names if name not in modules]
     if unknown:
         print(f"unknown tests: {' '.join(unknown)}")
         print("0 passed, 0 failed")
         return 1
+    if sized is not None and set(names) - set(sized):
+        print(f"tests not listed for {args.size}: {' '.join(sorted(set(names) - set(sized)))}")
+        print("0 passed, 0 failed")
+        return 1
     stale = sorted(name for name in listed if name not in modules)
     if stale:
         print(f"{KNOWN_FAILURES.name} lists tests that do not exist: {' '.join(stale)}")
-    if not build(build_dir, max(1, args.jobs), args.coverage, args.replace):
+    if not build(build_dir, max(1, args.jobs), args.coverage, args.replace, args.size):
         print("0 passed, 0 failed")
         return 1
 
@@ -274,7 +292,7 @@ def main():
     expected = []
     figures = {}
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {name: pool.submit(run_one, build_dir, modules[name], name) for name in names}
+        futures = {name: pool.submit(run_one, build_dir, modules[name], name, args.size) for name in names}
         for name in names:
             ok, ran, found, seconds, reason = futures[name].result()
             figures.update(found)

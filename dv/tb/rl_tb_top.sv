@@ -5,7 +5,7 @@ module rl_tb_top
     input logic       clk,
     input logic       rst_n,
     input logic [7:0] mem_latency,
-    input logic [7:0] host_latency,
+    input logic [9:0] host_latency,
 
     // Backpressure on the DRAM address and write data channels
     input logic [N_DRAM-1:0] ar_hold,
@@ -709,7 +709,8 @@ module rl_tb_top
 
   rl_axi_delay #(
       .PAYLOAD_W(HOST_AX_W),
-      .DEPTH    (AX_DEPTH)
+      .DEPTH    (AX_DEPTH),
+      .LATENCY_W($bits(host_latency))
   ) u_host_aw_delay (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
@@ -741,7 +742,8 @@ module rl_tb_top
 
   rl_axi_delay #(
       .PAYLOAD_W(HOST_AX_W),
-      .DEPTH    (AX_DEPTH)
+      .DEPTH    (AX_DEPTH),
+      .LATENCY_W($bits(host_latency))
   ) u_host_ar_delay (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
