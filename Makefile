@@ -29,10 +29,11 @@ all: ci
 # Checks that do not share a build run side by side, then the planted faults
 # and coverage one after the other, each spreading its simulations over JOBS.
 # The coverage target runs every unit suite and the top-level suite on
-# coverage builds, so it is the test step of CI as well. Every step runs even
-# when an earlier one failed, and is stopped after CI_STEP_LIMIT seconds. The
-# summary at the end gives each step's wall-clock time, CPU time (user and
-# system, all processes of the step) and result.
+# coverage builds, so it is the test step of CI as well. Only the few
+# top-level tests of the RL_FORMAL sizes have a step of their own. Every step
+# runs even when an earlier one failed, and is stopped after CI_STEP_LIMIT
+# seconds. The summary at the end gives each step's wall-clock time, CPU time
+# (user and system, all processes of the step) and result.
 CI_FIRST      := lint elab test-model test-top-formal formal
 CI_LAST       := mutants coverage
 CI_TIMES       = $(BUILD)/ci/times.tsv
@@ -45,17 +46,17 @@ ci:
 	$(MAKE) -k -j$(words $(CI_FIRST)) $(addprefix ci-step-,$(CI_FIRST)) || status=1; \
 	$(MAKE) -k $(addprefix ci-step-,$(CI_LAST)) || status=1; \
 	echo; echo "CI steps, seconds ($(CI_FIRST) side by side, then the rest; JOBS=$(JOBS))"; \
-	printf '  %-12s %7s %7s  %s\n' step wall cpu result; \
+	printf '  %-15s %7s %7s  %s\n' step wall cpu result; \
 	for step in $(CI_FIRST) $(CI_LAST); do \
 	  line=$$(grep "^$$step	" $(CI_TIMES) || true); \
-	  if [ -z "$$line" ]; then printf '  %-12s %7s %7s  %s\n' $$step - - "not run"; status=1; continue; fi; \
+	  if [ -z "$$line" ]; then printf '  %-15s %7s %7s  %s\n' $$step - - "not run"; status=1; continue; fi; \
 	  seconds=$$(echo "$$line" | cut -f2); code=$$(echo "$$line" | cut -f3); cpu=$$(echo "$$line" | cut -f4); \
 	  cpu_total=$$(( cpu_total + cpu )); \
 	  case $$code in 0) result=pass;; 124) result="FAIL (stopped at $(CI_STEP_LIMIT) s)"; status=1;; \
 	    *) result="FAIL (exit $$code)"; status=1;; esac; \
-	  printf '  %-12s %7s %7s  %s\n' $$step $$seconds $$cpu "$$result"; \
+	  printf '  %-15s %7s %7s  %s\n' $$step $$seconds $$cpu "$$result"; \
 	done; \
-	printf '  %-12s %7s %7s  %s\n' total $$(( $$(date +%s) - start )) $$cpu_total \
+	printf '  %-15s %7s %7s  %s\n' total $$(( $$(date +%s) - start )) $$cpu_total \
 	  $$([ $$status -eq 0 ] && echo pass || echo FAIL); \
 	exit $$status
 

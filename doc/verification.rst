@@ -14,8 +14,8 @@ Each DRAM port and the host port reach an AxiRam model through latency stages
 (``rl_axi_delay``). A stage holds each AR or AW beat for the port's latency
 after it was accepted while later beats queue behind it, so memory is
 pipelined. For example, 64 reads at 200 cycles take about 200 cycles plus
-their data beats, not 64 times 200. The latency (``mem_latency``,
-``host_latency``, 0 to 200 cycles) can change at any time, and a beat's
+their data beats, not 64 times 200. The latency (``mem_latency`` 0 to 200
+cycles, ``host_latency`` 0 to 1,000) can change at any time, and a beat's
 release cycle is fixed when it is accepted. Write data passes without delay,
 which lets the block hand over a whole write-back while its address waits. The
 stages' ready outputs can be held low from Python, and this is the
@@ -69,7 +69,10 @@ stalls on every channel of the memory models and stages, and
 ``set_cu_delays`` puts random gaps between requests and between store beats.
 ``read_error_lines`` and ``write_error_lines`` give SLVERR on the reads or
 write-backs of chosen lines, whose written data still reaches memory so that
-the model stays exact. ``hold_reads``, ``hold_dram_reads`` and
+the model stays exact. ``read_error_sectors`` gives SLVERR on the read beats
+of chosen sectors only. A load or atomic of a line that has had an injected
+read error may answer with an error for the rest of the test, because a
+waiting request can be answered from that fetch long after it failed. ``hold_reads``, ``hold_dram_reads`` and
 ``hold_host_reads`` stop the models or stages taking read addresses, so
 fetches stay in flight, and ``hold_host_write_responses`` holds every host B
 beat. ``program_window``, ``read_register`` and ``write_register`` reach the
@@ -212,7 +215,15 @@ Every test runs on a fixed seed and is stopped after 900 s. The script prints
 a line per test, the target figures and ``N passed, N failed``, and keeps
 each log in ``build/sim/tests/<test>/sim.log``. It fails when a test fails
 that is not a known failure, the build fails, no test ran or a target test
-recorded no usable figure.
+recorded no usable figure. An assertion in the RTL or the testbench stops the
+simulator, and the test it stopped fails.
+
+``--size RL_FORMAL`` builds the testbench with the ``RL_FORMAL`` size set of
+``rl_pkg`` (two warps, a replay queue of six entries, two response credits)
+in its own build folder and runs only the tests listed for that set in
+``SIZE_TESTS`` of ``run_tests.py``. Those tests read the set's counts through
+``dv/unit/sizes.py``, and every other test assumes the product sizes. ``make
+test-top-formal`` runs them in ``build/sim-formal``.
 
 ``dv/cocotb/known_failures.txt`` lists tests expected to fail, each with a
 tab and the reason. A listed test still runs. When it fails, it is reported as
@@ -416,6 +427,46 @@ release for its older acknowledgments, less 8 cycles for the path into the
 engine, and the longest time from acceptance to response of any release.
 ``SCRUB_STATUS`` bit 8 (an advance waiting) is checked in
 ``test_generation_wrap_late_fill``, and sweep lengths are only logged.
+
+Corner cases
+~~~~~~~~~~~~
+
+``test_corners.py`` holds cases in which an error, a held register write or a
+short reset meets traffic that is already in flight. Only the last two of its
+tests also run at the ``RL_FORMAL`` sizes.
+
+==================================  ===================================================
+Test                                Case
+==================================  ===================================================
+``test_fill_error_after_install``   One cold line whose sector 3 always reads with
+                                    SLVERR. On one CU, warp 2 loads sector 1, warp 5
+                                    sectors 0, 1 and 3, warp 1 sectors 1 and 3, warp 4
+                                    sectors 1 and 2, then warps 3 and 0 the whole line,
+                                    one per cycle. Warp 4 must return the bytes the
+                                    model allows or ``err``, and every load of sector 3
+                                    must fail. Seven rounds at 20 to 150 cycles of DRAM
+                                    latency, the first with warp 2 accepted at cycle
+                                    399
+``test_random_read_errors``         4,200 workgroup and device loads in clusters of
+                                    one CU and line, over 40 DRAM and 40 window lines
+                                    that evict each other in the L2, while three whole
+                                    lines and six sectors fail for 50 to 300 cycles at
+                                    a time
+``test_window_hold_progress``       A window of 256 lines. Every warp of every CU
+                                    loads 40 window lines of bank 2 at full rate, with
+                                    any scope and random sectors, 2,400 loads a CU.
+                                    Host reads take 250 to 1,000 cycles, ARREADY is
+                                    high in half of the cycles and RVALID in 60 %.
+                                    ``WIN_CTRL`` is written with 1 (PSTRB 1) 0 to 20
+                                    cycles after the last write ended, and every write
+                                    must end within 3,000 cycles
+``test_reset_one_cycle``            Four times, system-scope acquire fences and device
+                                    loads of window lines in flight on every CU, then
+                                    ``i_rst_n`` low for one cycle. Stores and loads on
+                                    every CU and an APB read of ``ID`` are presented in
+                                    the first cycle after it, and window traffic
+                                    follows
+==================================  ===================================================
 
 Targets
 -------
@@ -1037,25 +1088,29 @@ Continuous integration
 ``verilator_coverage``, slang, Yosys, SymbiYosys, ``yosys-abc``,
 ``yices-smt2`` and ccache are present, installs the Python packages of
 ``dv/requirements.txt`` in a virtual environment and runs ``make ci``. The
-first four steps share no build and run side by side. The planted faults and
+first five steps share no build and run side by side. The planted faults and
 coverage follow one after the other, because each spreads its own simulations
 over the machine. ``make coverage`` runs every unit suite and the top-level
-suite, so it is the test step of CI and no model is built twice. ``make
-model`` (Protocol models) and ``make netlist`` run outside CI.
+suite, so it is the test step of CI and no model is built twice. Only the few
+top-level tests of the ``RL_FORMAL`` sizes run in a step of their own and
+without coverage. ``make model`` (Protocol models) and ``make netlist`` run
+outside CI.
 
-=====================  ==================================================  ==================
-Step                   Runs at once                                        Own limit
-=====================  ==================================================  ==================
-``make lint``          Verilator and slang on the simulation and           none
-                       synthesis builds, at the product sizes and at
-                       ``RL_LAYOUT`` and ``RL_FORMAL``
-``make elab``          One Yosys run                                       none
-``make test-model``    One pytest run                                      none
-``make formal``        ``FORMAL_JOBS`` proofs                              1,800 s a proof
-``make mutants``       ``JOBS`` rows, one row of each testbench first      1,200 s a row
-``make coverage``      ``COVERAGE_JOBS`` unit suites, then the top-level   900 s a top-level
-                       build and ``COVERAGE_JOBS`` top-level tests         test
-=====================  ==================================================  ==================
+=========================  ==================================================  ==================
+Step                       Runs at once                                        Own limit
+=========================  ==================================================  ==================
+``make lint``              Verilator and slang on the simulation and           none
+                           synthesis builds, at the product sizes and at
+                           ``RL_LAYOUT`` and ``RL_FORMAL``
+``make elab``              One Yosys run                                       none
+``make test-model``        One pytest run                                      none
+``make test-top-formal``   The ``RL_FORMAL`` top-level build, then ``JOBS``    900 s a test
+                           tests
+``make formal``            ``FORMAL_JOBS`` proofs                              1,800 s a proof
+``make mutants``           ``JOBS`` rows, one row of each testbench first      1,200 s a row
+``make coverage``          ``COVERAGE_JOBS`` unit suites, then the top-level   900 s a top-level
+                           build and ``COVERAGE_JOBS`` top-level tests         test
+=========================  ==================================================  ==================
 
 ``JOBS`` is ``nproc`` unless given on the command line, and ``FORMAL_JOBS``
 and ``COVERAGE_JOBS`` follow it. Every step runs even when an earlier one

@@ -67,7 +67,7 @@ def pauses(rng, chance):
 # Read errors behind installed sectors
 
 
-# Warp, sectors and whether the load needs the failing sector 3, in issue order
+# Warp and sector mask of each load, in issue order
 FILL_ERROR_LOADS = ((2, 0b0010), (5, 0b1011), (1, 0b1010), (4, 0b0110), (3, 0b1111), (0, 0b1111))
 
 
@@ -81,7 +81,6 @@ async def test_fill_error_after_install(dut):
 
     # The first round has warp 2's load accepted at cycle 399, the others vary the latency
     rounds = [(60, 399), (60, None), (40, None), (100, None), (150, None), (20, None), (80, None)]
-    answers = []
     for index, (latency, start) in enumerate(rounds):
         line = line_of(0x41_0000 + 0x40 * index)
         env.fill_random([line])
@@ -91,14 +90,14 @@ async def test_fill_error_after_install(dut):
             await wait_until(env, start - 2)
         issues = [env.submit(0, load(warp, line, sectors=sectors)) for warp, sectors in FILL_ERROR_LOADS]
         await env.drain()
+        dut._log.info("round %d: %s", index, ", ".join(
+            f"warp {issue.req.warp} accepted at {issue.accept_cycle} err {issue.response.err}" for issue in issues))
 
         for issue in issues:
             what = f"round {index} warp {issue.req.warp} sectors {issue.req.sectors:#06b}"
             if issue.req.sectors & 0b1000:
                 assert issue.response.err, f"{what}: answered without err, but every fetch of sector 3 fails"
             check_against_model(env, 0, issue, what)
-        warp4 = issues[3]
-        answers.append(f"round {index}: warp 4 accepted at {warp4.accept_cycle}, err {warp4.response.err}")
         env.read_error_sectors.clear()
 
         # Later hits of the line read what memory holds
@@ -109,7 +108,6 @@ async def test_fill_error_after_install(dut):
             assert not issue.response.err, f"round {index}: load after the errors answered with err"
             check_against_model(env, issue.cu, issue, f"round {index} later load")
 
-    dut._log.info("; ".join(answers))
     assert env.failed_lines, "no read error was injected"
     await env.finish()
 
@@ -211,8 +209,9 @@ async def test_window_hold_progress(dut):
             task = cocotb.start_soon(env.apb.write(REG_WIN_CTRL, 1, strb=1))
             while not task.done():
                 assert env.cycle - start <= HOLD_LIMIT, (
-                    f"WIN_CTRL write begun at cycle {start} still held after {HOLD_LIMIT} cycles "
-                    f"({sum(len(cu.outstanding) for cu in env.cus)} requests outstanding)")
+                    f"WIN_CTRL write begun at cycle {start} still held after {HOLD_LIMIT} cycles, "
+                    f"{sum(len(cu.outstanding) for cu in env.cus)} requests and {host_reads_open(env)} host "
+                    "reads outstanding")
                 await RisingEdge(dut.clk)
             writes.append(env.cycle - start)
 
@@ -249,29 +248,32 @@ async def test_reset_one_cycle(dut):
     env.host_fill_random(window)
     env.fill_random(dram)
 
-    # A CU queue does not pass a request of a warp whose fence is open, so the fences of a warp come
-    # first and the loads are of other warps
+    # A CU queue holds everything behind a request of a warp whose fence is open, so each fence warp
+    # has one fence, after the loads of the other warps
     fence_warps = range(max(1, N_WARP // 8))
     load_warps = range(len(fence_warps), N_WARP)
     for episode in range(4):
         await env.program_window(WINDOW_BASE, window_limit)
         for cu in range(N_CU):
-            for warp in fence_warps:
-                for _ in range(3):
-                    env.submit(cu, fence(warp, Sem.ACQUIRE, Scope.SYSTEM))
-            for _ in range(24):
+            for _ in range(6):
                 env.submit(cu, load(rng.choice(load_warps), rng.choice(window), scope=Scope.DEVICE,
                                     sectors=rng.randint(1, 15)))
-        await env.cycles(rng.randint(10, 60))
+            for warp in fence_warps:
+                env.submit(cu, fence(warp, Sem.ACQUIRE, Scope.SYSTEM))
+
+        # Reset in the first to fourth cycle in which every CU has both in flight
+        wanted = rng.randint(1, 4)
         for _ in range(2000):
-            if all(fences_and_loads(cu) == (True, True) for cu in env.cus):
+            in_flight = [fences_and_loads(cu) for cu in env.cus]
+            ready = all(kinds == (True, True) for kinds in in_flight) and host_reads_open(env) > 0
+            wanted -= ready
+            if not wanted:
                 break
             await RisingEdge(dut.clk)
-        in_flight = [fences_and_loads(cu) for cu in env.cus]
-        dut._log.info("episode %d: reset at cycle %d, %d host reads open", episode, env.cycle,
-                      sum(len(reads) for reads in env.host_monitor.read_open.values()))
-        assert all(kinds == (True, True) for kinds in in_flight), (
-            f"episode {episode}: not every CU has a fence and a load in flight ({in_flight})")
+        dut._log.info("episode %d: reset at cycle %d, %d host reads open", episode, env.cycle, host_reads_open(env))
+        assert all(kinds == (True, True) for kinds in in_flight) and host_reads_open(env), (
+            f"episode {episode}: not every CU has a fence and a load in flight ({in_flight}), or no host read "
+            "is open")
 
         await env.reset_assert()
         first = [env.submit(cu, store(0, dram[cu], (1 << LINE_BYTES) - 1, rng.randbytes(LINE_BYTES)))
@@ -299,6 +301,10 @@ async def test_reset_one_cycle(dut):
         await env.drain()
     await env.finish()
     env.check_reset_faults()
+
+
+def host_reads_open(env):
+    return sum(len(reads) for reads in env.host_monitor.read_open.values())
 
 
 def fences_and_loads(cu):
