@@ -660,6 +660,8 @@ class Env:
         self.load_bytes = 0
         self.last_progress = 0
         self.watchdog = WATCHDOG_CYCLES
+        # Cycles after reset in which o_cu_req_ready must stay low; 0 leaves them unchecked
+        self.init_cycles = INIT_CYCLES
         self.in_reset = True
         self.reset_edges = 0
         self.since_release = 0
@@ -1020,9 +1022,9 @@ class Env:
 
             self.since_release += 1
             ready = self.ready_sig.value.to_unsigned()
-            if ready and self.since_release <= INIT_CYCLES:
+            if ready and self.since_release <= self.init_cycles:
                 self.reset_faults.append(f"cycle {cycle}: o_cu_req_ready high {self.since_release} cycles "
-                                         f"after reset, before the {INIT_CYCLES}-cycle tag clear ended")
+                                         f"after reset, before the {self.init_cycles}-cycle tag clear ended")
             for cu in self.cus:
                 cu.step_request(cycle, ready >> cu.cu & 1)
 

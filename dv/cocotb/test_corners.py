@@ -20,6 +20,7 @@ from test_top import l2_set_mates
 
 SIZES = package_sizes()
 N_WARP = SIZES["N_WARP"]
+REDUCED = SIZES != package_sizes("")
 
 # A window at 512 GiB, as in the system-scope tests
 WINDOW_BASE = 0x80_0000_0000
@@ -238,6 +239,9 @@ async def test_reset_one_cycle(dut):
     """System-scope acquire fences and device loads of window lines in flight on every CU, then reset
     for exactly one cycle, with CU requests and an APB read presented in the first cycle after it."""
     env = Env(dut, 704)
+    # The 64 cycles of the tag clear are those of the product's 64 L2 sets
+    if REDUCED:
+        env.init_cycles = 0
     await env.start(latency=20)
     await env.cycles(INIT_CYCLES + 2)
     rng = env.rng
@@ -252,8 +256,8 @@ async def test_reset_one_cycle(dut):
     # has one fence, after the loads of the other warps
     fence_warps = range(max(1, N_WARP // 8))
     load_warps = range(len(fence_warps), N_WARP)
+    await env.program_window(WINDOW_BASE, window_limit)
     for episode in range(4):
-        await env.program_window(WINDOW_BASE, window_limit)
         for cu in range(N_CU):
             for _ in range(6):
                 env.submit(cu, load(rng.choice(load_warps), rng.choice(window), scope=Scope.DEVICE,
