@@ -222,7 +222,9 @@ simulator, and the test it stopped fails.
 ``rl_pkg`` (two warps, a replay queue of six entries, two response credits)
 in its own build folder and runs only the tests listed for that set in
 ``SIZE_TESTS`` of ``run_tests.py``. Those tests read the set's counts through
-``dv/unit/sizes.py``, and every other test assumes the product sizes. ``make
+``dv/unit/sizes.py``, and every other test assumes the product sizes. At the
+reduced sizes the 64 cycles of ``o_cu_req_ready`` low after reset are not
+checked, because they belong to the product's 64 L2 sets. ``make
 test-top-formal`` runs them in ``build/sim-formal``.
 
 ``dv/cocotb/known_failures.txt`` lists tests expected to fail, each with a
@@ -447,11 +449,11 @@ Test                                Case
                                     must fail. Seven rounds at 20 to 150 cycles of DRAM
                                     latency, the first with warp 2 accepted at cycle
                                     399
-``test_random_read_errors``         4,200 workgroup and device loads in clusters of
-                                    one CU and line, over 40 DRAM and 40 window lines
-                                    that evict each other in the L2, while three whole
-                                    lines and six sectors fail for 50 to 300 cycles at
-                                    a time
+``test_random_read_errors``         700 clusters of two to six workgroup or device
+                                    loads of one CU to one line, over 40 DRAM and 40
+                                    window lines that evict each other in the L2,
+                                    while three whole lines and six sectors fail for
+                                    50 to 300 cycles at a time
 ``test_window_hold_progress``       A window of 256 lines. Every warp of every CU
                                     loads 40 window lines of bank 2 at full rate, with
                                     any scope and random sectors, 2,400 loads a CU.
