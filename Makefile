@@ -207,6 +207,22 @@ PNR_CORES  ?= 2
 PNR_FLOW    = $(call orfs_flow,$(PNR_BUILD)/$$design,$$design,$(PNR_CORES),RL_SIZE=RL_LAYOUT RL_RESET_TIMED=1 \
               SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/pnr_cts.tcl)
 
+# Port budgets of the layout blocks at the seams between them, from the tile
+# and the bank synthesized at the RL_LAYOUT sizes with every module kept, each
+# in a folder of its own under BUDGET_BUILD. The tables go to syn/budgets.
+BUDGET_BUILD ?= $(BUILD)/budgets
+BUDGET_FLOW   = $(call orfs_flow,$(BUDGET_BUILD)/$$unit,$$unit,$(SYN_CORES),RL_SIZE=RL_LAYOUT SYNTH_MINIMUM_KEEP_SIZE=0)
+
+.PHONY: budgets
+budgets:
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }
+	for unit in rl_l1 rl_l2_bank; do \
+	  mkdir -p $(BUDGET_BUILD)/$$unit && $(BUDGET_FLOW) synth vars || exit 1; \
+	done
+	FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/budgets.py --out syn/budgets \
+	  --unit rl_l1 $(BUDGET_BUILD)/rl_l1 "$(PNR_TILE)" \
+	  --unit rl_l2_bank $(BUDGET_BUILD)/rl_l2_bank "$(PNR_BANK)"
+
 .PHONY: pnr
 pnr:
 	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }

@@ -97,7 +97,8 @@ Constraints
 -----------
 
 ``syn/constraints.sdc`` serves the whole top and every unit, because it only
-names ``i_clk`` and ``i_rst_n`` and finds the other ports itself.
+names ``i_clk`` and ``i_rst_n`` and finds the other ports itself. The blocks
+of ``make pnr`` also read their seam budgets from a table (see Seam budgets).
 
 .. list-table::
    :header-rows: 1
@@ -136,17 +137,18 @@ bit for all of it. ``make pnr`` therefore runs the clock tree step's timing
 repair itself (``SKIP_CTS_REPAIR_TIMING`` and the flow's ``POST_CTS_TCL``
 hook, ``syn/pnr_cts.tcl``). Before the repair it adds three quarters of the
 smallest clock latency at the block's flops, over both corners and rounded
-down to a whole picosecond, to the earliest change of every input, and writes
+down to a whole picosecond, to the earliest change of every input that comes
+from outside the unit, and writes
 that latency to ``4_rl_io_latency.rpt``. The quarter left is room for routing,
-which still changes the tree. Setup checks and the outputs are unchanged. A
-block without registers (``rl_l2_pipe_decide``) has no tree, and its inputs
-get no latency.
+which still changes the tree. Setup checks, the outputs and the seams to
+other blocks are unchanged. A block without registers
+(``rl_l2_pipe_decide``) has no tree, and its inputs get no latency.
 
 Routing can still shorten the tree by more than that quarter. The final report
 step therefore times hold once more with the routed parasitics, with every
-input changing 5 % of the period plus the smaller of two latencies after the
-edge: the one given after the clock tree and the smallest latency of the
-routed tree over both corners. A block must have no negative hold slack at
+input from outside the unit changing 5 % of the period plus the smaller of
+two latencies after the edge: the one given after the clock tree and the
+smallest latency of the routed tree over both corners. A block must have no negative hold slack at
 either corner in that timing as well. When the routed tree is the longer one,
 the timing is that of the flow's own final report, so the check is never
 looser than the latency the repair used.
@@ -215,9 +217,10 @@ ORFS flow on its own: floorplan with automatic macro placement, placement,
 clock tree, global and detailed routing, and the flow's final report, which
 times the block at both corners with parasitics extracted by OpenRCX. Every
 block reads the same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make
-synth``. The target runs outside CI, tries every block even after one has
-failed, and fails at the end if any block failed its flow or its figures. No
-GDS is written.
+synth``, and the SDC adds the block's seam budgets (see Seam budgets). The
+target runs outside CI, tries every block even after one has failed, and
+fails at the end if any block failed its flow or its figures. No GDS is
+written.
 
 .. list-table::
    :header-rows: 1
@@ -511,13 +514,91 @@ as the others, and no block has to wait for the others' abstracts.
 ``rl_l1_data`` holds little logic besides its four macros, so a synthesis of
 the whole tile may flatten it into ``rl_l1_core``.
 
-Every block gets the port budgets of the SDC, so a path that crosses from one
-block into another is timed in each of them against its own share of the
-cycle, 30 % at the input and 30 % at the output, and never end to end.
-``rl_l2_pipe_decide`` holds no register at all and is timed as a path from
-its inputs to its outputs within the 40 % left between the two budgets. The
-end-to-end paths of both units are timed before placement by ``make synth
-SYN_DESIGN=rl_l1`` and ``SYN_DESIGN=rl_l2_bank`` (see Units alone).
+The end-to-end paths of both units are timed before placement by ``make
+synth SYN_DESIGN=rl_l1`` and ``SYN_DESIGN=rl_l2_bank`` (see Units alone). In
+layout each block is timed against its seam budgets.
+
+Seam budgets
+~~~~~~~~~~~~
+
+A path from one block into another must fit in one cycle of the assembled
+unit. Every seam, an output bit of one block that drives inputs of other
+blocks, therefore splits the 3,125 ps cycle at a boundary time *b* after the
+ideal edge. The driving block gets an output delay of 3,125 ps − *b* on that
+bit and every receiving block an input delay of *b*. Both sides take 2 %
+(62.5 ps) after the ideal edge as the earliest change, that is an output min
+delay of −62.5 ps and an input min delay of 62.5 ps. The clock tree step adds
+no tree latency to these inputs, because the trees of two blocks are built
+apart and their latencies differ (33 ps in ``rl_l2_pipe_front`` against
+127 ps in ``rl_l2_pipe_stage``). A receiver with the longer tree repairs hold
+on its seam inputs for the difference.
+
+Each block has a table of its seam bits and their boundary times under
+``syn/budgets``. The SDC reads the table of ``DESIGN_NAME`` after the
+top-level budgets when ``RL_SIZE`` is ``RL_LAYOUT``, so the ports that a block
+shares with its unit keep those budgets. The whole top and the two units have
+no table. The tables are generated by ``make budgets``, which synthesizes
+``rl_l1`` and ``rl_l2_bank`` at the layout sizes under ``BUDGET_BUILD``
+(default ``$(BUILD)/budgets``) and runs ``syn/budgets.py``. This synthesis
+keeps every module (``SYNTH_MINIMUM_KEEP_SIZE=0``), because the platform's
+default flattens ``rl_l1_xreq``, ``rl_l1_data`` and ``rl_l2_mshr`` into their
+parents. The script times each unit in OpenSTA with the slow-corner Liberty
+files, the SDC and an ideal clock. For every seam it takes the latest arrival
+*a* at the driver and the worst slack *s* at the loads in the other blocks,
+gives each side its synthesized delay plus an allowance *w* of 200 ps, and
+shares out the rest of the cycle in proportion:
+
+.. code-block:: text
+
+   b = (a' + w) * 3125 / (3125 - s + (a' - a) + 2 * w)
+
+The allowance stands for what synthesis does not see, which is the launching
+clock tree (up to 199 ps in the block layouts), the port buffers and the wire
+to the pin. A path that enters the driving block at one of its inputs crosses
+one block more and gets a second allowance, so *a'* is the later of *a* and
+that path's arrival plus *w*. This gives a block without registers
+(``rl_l2_pipe_decide``) room of its own between its input and output budgets.
+The result is kept between *a* and *a* + *s*, so that no side gets less than
+its synthesized delay. For example, ``rl_l2_pipe_decide`` gets 2,456.9 ps from
+``i_p4[143]`` (input delay 394.1 ps) to ``o_pass[29]`` (output delay
+274.0 ps). The path takes 1,534 ps after synthesis, and the worst path of
+the block's layout took 1,619 ps.
+
+A few seams are special.
+
+* A seam driven by a tie cell never changes, so it gets no entry and its
+  receivers keep the top-level budgets (1,029 bits of ``rl_l1_check``'s
+  error response and 5 bits in the bank).
+* A seam with no timed load keeps the driver's top-level share, with *b* at
+  70 % of the cycle or at *a* if that is later.
+* An output that also leaves the unit keeps an output delay of at least 30 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Seams
+     - Input bits
+     - Smallest *b* (ps)
+     - Largest *b* (ps)
+     - Worst slack after synthesis (ps)
+   * - ``rl_l1``
+     - 4,995
+     - 5,096
+     - 399.7
+     - 2,775.7
+     - 847.2
+   * - ``rl_l2_bank``
+     - 9,814
+     - 12,678
+     - 361.6
+     - 2,863.0
+     - 560.6
+
+The tables hold the bits of the ``RL_LAYOUT`` sizes and must be generated
+again after a change to the RTL of either unit. The SDC stops with an error
+on a table entry that names no port of the block, and the clock tree step
+stops when the block lacks ports of its table.
 
 Reading the layout reports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -529,11 +610,11 @@ cell and macro areas with the utilization, the signal nets with at least two
 pins and how many of them have wires, the smallest clock latency of the routed
 tree and the worst setup and hold slack at each corner.
 
-The script then times hold again with the inputs' routed latency (see
-Constraints). It reads the latency that the clock tree step gave the inputs
-from ``4_rl_io_latency.rpt``, sets the inputs' min delay from the smaller of
-that and the routed latency, and writes the latency it used and the worst
-hold slack at each corner as extra lines. The flow's images after the script
+The script then times hold again with the routed latency on the inputs from
+outside the unit (see Constraints). It reads the latency that the clock tree
+step gave them from ``4_rl_io_latency.rpt``, sets their min delay from the
+smaller of that and the routed latency, and writes the latency it used and
+the worst hold slack at each corner as extra lines. The flow's images after the script
 still read the timing, so it then puts the clock tree step's input delays back
 and checks that the hold slack is again the one it wrote first.
 The last lines of the file from ``make pnr PNR_DESIGN=rl_l2_pipe_front`` are

@@ -1,8 +1,9 @@
 # Clock tree latency on the inputs, then the timing repair that the flow's
 # clock tree step would run (make pnr sets SKIP_CTS_REPAIR_TIMING)
 
-# A block's inputs come from flops on the same clock tree as its own, so an
-# input changes a tree latency after the ideal edge at the earliest. Port
+# A block's inputs from outside its unit come from flops on the same clock tree
+# as its own, so such an input changes a tree latency after the ideal edge at
+# the earliest. The seams to other blocks keep the SDC's earliest change. Port
 # delays count from the ideal edge, and without the latency the hold repair
 # would buffer every input bit for all of it. We take three quarters of the
 # smallest latency at the block's flops over both corners, because routing
@@ -15,12 +16,16 @@ if {$smallest eq ""} {
 set io_latency [expr {floor(0.75 * $smallest)}]
 set period [get_property [get_clocks i_clk] period]
 set in_min [expr {0.05 * $period + $io_latency}]
-set_input_delay -min $in_min -clock i_clk [all_inputs -no_clocks]
+set unit_inputs [rl_unit_inputs]
+if {[llength $unit_inputs] > 0} {
+  set_input_delay -min $in_min -clock i_clk $unit_inputs
+}
 
 set out [open $::env(REPORTS_DIR)/4_rl_io_latency.rpt w]
 puts $out [format "io_latency %.1f" $io_latency]
 close $out
-puts [format "Inputs change %.1f ps after the edge at the earliest (tree latency %.1f ps)" $in_min $smallest]
+puts [format "%d unit inputs change %.1f ps after the edge at the earliest (tree latency %.1f ps)" \
+  [llength $unit_inputs] $in_min $smallest]
 
 repair_timing_helper
 

@@ -75,8 +75,8 @@ foreach corner $::env(CORNERS) {
   puts $out [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
 }
 
-# Hold with the routed tree's latency on the inputs
-# The clock tree step gave the inputs a latency from the unrouted tree, and
+# Hold with the routed tree's latency on the unit's inputs
+# The clock tree step gave these inputs a latency from the unrouted tree, and
 # routing can shorten the tree. We time hold again with the smaller of the two
 # latencies, then put the clock tree step's input delays back, because the
 # flow's images after this script still read the timing.
@@ -91,15 +91,19 @@ if {$io_latency eq "" || $smallest eq ""} {
   puts $out "retimed unknown, no input latency from the clock tree step or no routed latency"
 } else {
   set period [get_property [get_clocks i_clk] period]
-  set inputs [all_inputs -no_clocks]
+  set inputs [rl_unit_inputs]
   set latency [expr {min($io_latency, $smallest)}]
-  set_input_delay -min [expr {0.05 * $period + $latency}] -clock i_clk $inputs
+  if {[llength $inputs] > 0} {
+    set_input_delay -min [expr {0.05 * $period + $latency}] -clock i_clk $inputs
+  }
   puts $out [format "retimed_latency %.1f" $latency]
   foreach corner $::env(CORNERS) {
     puts $out [format "retimed_corner %s hold %.1f" $corner [sta::worst_slack -corner $corner -min]]
   }
 
-  set_input_delay -min [expr {0.05 * $period + $io_latency}] -clock i_clk $inputs
+  if {[llength $inputs] > 0} {
+    set_input_delay -min [expr {0.05 * $period + $io_latency}] -clock i_clk $inputs
+  }
   foreach corner $::env(CORNERS) {
     set hold [sta::worst_slack -corner $corner -min]
     if {abs($hold - [dict get $hold_given $corner]) > 0.01} {

@@ -19,3 +19,32 @@ proc rl_smallest_clock_latency {} {
   }
   return $smallest
 }
+
+# Data inputs of the block that are inputs of its unit as well. The seams to
+# other blocks, listed in the block's budget table, take no tree latency (see
+# the SDC).
+set rl_budget_dir [file join [file dirname [file normalize [info script]]] budgets]
+
+proc rl_unit_inputs {} {
+  global rl_budget_dir
+  set inputs [all_inputs -no_clocks]
+  set table [file join $rl_budget_dir $::env(DESIGN_NAME).tcl]
+  if {![file exists $table]} {
+    return $inputs
+  }
+  source $table
+  set seams [dict create]
+  foreach {name boundary} $rl_seam_inputs {
+    dict set seams $name 1
+  }
+  set unit_inputs {}
+  foreach input $inputs {
+    if {![dict exists $seams [get_full_name $input]]} {
+      lappend unit_inputs $input
+    }
+  }
+  if {[llength $inputs] - [llength $unit_inputs] != [dict size $seams]} {
+    error "pnr_latency: the block lacks ports of its budget table $table"
+  }
+  return $unit_inputs
+}

@@ -1,0 +1,337 @@
+#!/usr/bin/env python3
+"""Port budgets of the layout blocks at every seam inside the tile and the bank."""
+
+import argparse
+import math
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+PERIOD = 3125.0
+# Share of a top-level neighbor on its side of a port (see the SDC)
+IO_SHARE = 0.30
+# Each side of a seam gets this much on top of its synthesized delay before
+# the cycle is shared out in proportion, for what synthesis does not see: the
+# launching clock tree (up to 199 ps in the block layouts), the port buffers
+# and the wire to the pin.
+ALLOWANCE = 200.0
+
+# Every output bit of every block instance, with the flat net behind it:
+# leaf driver and its arrival, leaf loads and their slack, the input bits of
+# blocks and the top-level ports on it
+STA_SCRIPT = r"""
+suppress_msg 1212
+source {vars}
+foreach lib $env(WC_LIB_FILES) {{
+  read_liberty $lib
+}}
+read_verilog {netlist}
+link_design {design}
+read_sdc {sdc}
+
+set blocks {{{blocks}}}
+set instances {{}}
+proc find_blocks {{pattern}} {{
+  global blocks instances
+  foreach cell [get_cells -quiet $pattern] {{
+    if {{![get_property $cell is_hierarchical]}} {{
+      continue
+    }}
+    set name [get_full_name $cell]
+    set module [lindex [split [get_property $cell ref_name] $] 0]
+    if {{$module in $blocks}} {{
+      puts "@block $name $module"
+      lappend instances $name
+    }} else {{
+      find_blocks $name/*
+    }}
+  }}
+}}
+find_blocks *
+report_worst_slack -max
+
+proc latest {{pin}} {{
+  return [expr {{max([get_property $pin arrival_max_rise], [get_property $pin arrival_max_fall])}}]
+}}
+
+set drivers [dict create]
+foreach name $instances {{
+  foreach pin [get_pins $name/*] {{
+    if {{[get_property $pin direction] ne "output"}} {{
+      continue
+    }}
+    puts "@output [get_full_name $pin]"
+    set net [get_nets -quiet -of_objects $pin]
+    if {{$net eq ""}} {{
+      continue
+    }}
+    set connected {{}}
+    set iterator [$net connected_pin_iterator]
+    while {{[$iterator has_next]}} {{
+      lappend connected [$iterator next]
+    }}
+    $iterator finish
+    foreach other $connected {{
+      set direction [get_property $other direction]
+      set full [get_full_name $other]
+      if {{[get_property $other is_port]}} {{
+        puts "@port $full $direction"
+      }} elseif {{[get_property $other is_hierarchical]}} {{
+        if {{$direction eq "input"}} {{
+          puts "@input $full"
+        }}
+      }} elseif {{$direction eq "output"}} {{
+        puts "@driver $full [latest $other]"
+        dict set drivers [get_full_name $pin] $other
+      }} elseif {{$direction eq "input"}} {{
+        puts "@load $full [get_property $other slack_max]"
+      }}
+    }}
+  }}
+}}
+
+# Arrival at the drivers over paths that enter the block at an input, with
+# every path from the block's own registers and macros cut
+set registers {{}}
+foreach cell [all_registers -cells] {{
+  set name [get_full_name $cell]
+  foreach instance $instances {{
+    if {{[string first $instance/ $name] == 0}} {{
+      dict lappend registers $instance $cell
+    }}
+  }}
+}}
+foreach name $instances {{
+  set cut [expr {{[dict exists $registers $name] ? [dict get $registers $name] : {{}}}}]
+  if {{[llength $cut] > 0}} {{
+    set_false_path -from $cut
+  }}
+  dict for {{pin driver}} $drivers {{
+    if {{[string first $name/ $pin] == 0}} {{
+      puts "@through $pin [latest $driver]"
+    }}
+  }}
+  if {{[llength $cut] > 0}} {{
+    unset_path_exceptions -from $cut
+  }}
+}}
+puts "@end"
+"""
+
+
+class BudgetError(Exception):
+    pass
+
+
+def require(path):
+    if not path.is_file() or path.stat().st_size == 0:
+        raise BudgetError(f"missing file: {path}")
+    return path
+
+
+def split_pin(name):
+    instance, _, port = name.rpartition("/")
+    return instance, port
+
+
+def number(text):
+    value = float(text)
+    return value if math.isfinite(value) else None
+
+
+def run_sta(sta, work, design, blocks, platform, variant):
+    work = work.resolve()
+    objects = work / "objects" / platform / design / variant
+    results = work / "results" / platform / design / variant
+    script = objects / "rl_budgets.tcl"
+    script.write_text(
+        STA_SCRIPT.format(
+            vars=require(objects / "vars.tcl"),
+            netlist=require(results / "1_2_yosys.v"),
+            sdc=require(results / "1_synth.sdc"),
+            design=design,
+            blocks=" ".join(blocks),
+        )
+    )
+    log = objects / "rl_budgets.log"
+    with log.open("w") as out:
+        status = subprocess.run([sta, "-no_init", "-no_splash", "-exit", str(script)],
+                                stdout=out, stderr=subprocess.STDOUT, check=False)
+    if status.returncode != 0:
+        raise BudgetError(f"{sta} failed with status {status.returncode}, see {log}")
+    return log
+
+
+def parse(log, blocks):
+    """Block instances and one record per block output bit."""
+    instances = {}
+    outputs = []
+    by_pin = {}
+    ended = False
+    for line in log.read_text().splitlines():
+        fields = line.split()
+        if not fields or not fields[0].startswith("@"):
+            continue
+        tag = fields[0]
+        if tag == "@end":
+            ended = True
+        elif tag == "@block" and len(fields) == 3:
+            if fields[2] in instances.values():
+                raise BudgetError(f"{log}: {fields[2]} has more than one instance")
+            instances[fields[1]] = fields[2]
+        elif tag == "@through" and len(fields) == 3 and fields[1] in by_pin:
+            by_pin[fields[1]]["through"] = number(fields[2])
+        elif tag == "@output" and len(fields) == 2:
+            outputs.append({"pin": fields[1], "drivers": [], "loads": [], "inputs": [], "ports": [],
+                            "through": None})
+            by_pin[fields[1]] = outputs[-1]
+        elif tag == "@driver" and len(fields) == 3 and outputs:
+            outputs[-1]["drivers"].append((fields[1], number(fields[2])))
+        elif tag == "@load" and len(fields) == 3 and outputs:
+            outputs[-1]["loads"].append((fields[1], number(fields[2])))
+        elif tag == "@input" and len(fields) == 2 and outputs:
+            outputs[-1]["inputs"].append(fields[1])
+        elif tag == "@port" and len(fields) == 3 and outputs:
+            outputs[-1]["ports"].append((fields[1], fields[2]))
+        else:
+            raise BudgetError(f"{log}: unparsed line: {line!r}")
+    if not ended:
+        raise BudgetError(f"{log}: cut short")
+    missing = [block for block in blocks if block not in instances.values()]
+    if missing:
+        raise BudgetError(f"{log}: no kept instance of {', '.join(missing)}")
+    return instances, outputs
+
+
+def owner(pin, instances):
+    """Block instance that holds a leaf pin, or None for the glue between blocks."""
+    path = pin
+    while "/" in path:
+        path = path.rpartition("/")[0]
+        if path in instances:
+            return path
+    return None
+
+
+def boundary(arrival, passing, slack, notes, name):
+    """Boundary time of a seam from the driver's arrival and the slack through it."""
+    if slack is None:
+        # Nothing captures the seam, so the driver keeps its top-level share
+        notes["unloaded"].append(name)
+        return max(arrival, (1 - IO_SHARE) * PERIOD)
+    if slack <= 0:
+        notes["failing"].append((name, arrival, slack))
+        return arrival
+    # A path that enters the driving block at an input crosses one block more
+    # than a path from the block's own registers, so it needs one allowance more
+    need = arrival
+    if passing is not None:
+        notes["passing"].append(name)
+        need = max(arrival, passing + ALLOWANCE)
+    share = (need + ALLOWANCE) * PERIOD / (PERIOD - slack + need - arrival + 2 * ALLOWANCE)
+    return min(max(share, arrival), arrival + slack)
+
+
+def budgets(instances, outputs, notes):
+    """Seam inputs and outputs of every block, as boundary times in ps."""
+    tables = {block: {"inputs": {}, "outputs": {}} for block in instances.values()}
+    seams = []
+    for record in outputs:
+        instance, port = split_pin(record["pin"])
+        receivers = [pin for pin in record["inputs"] if split_pin(pin)[0] in instances]
+        if not receivers:
+            continue
+        drivers = [(pin, arrival) for pin, arrival in record["drivers"] if owner(pin, instances) == instance]
+        top_inputs = [pin for pin, direction in record["ports"] if direction == "input"]
+        if len(record["drivers"]) != 1 or top_inputs:
+            raise BudgetError(f"{record['pin']}: expected one leaf driver, found "
+                              f"{[pin for pin, _ in record['drivers']] + top_inputs}")
+        if not drivers:
+            notes["feedthrough"].append(record["pin"])
+        arrival = record["drivers"][0][1]
+        if arrival is None:
+            # A tie cell never changes, so the receiver keeps its top-level budgets
+            notes["constant"].append(record["pin"])
+            continue
+        slacks = [slack for pin, slack in record["loads"] if owner(pin, instances) not in (instance, None)]
+        slacks = [slack for slack in slacks if slack is not None]
+        slack = min(slacks) if slacks else None
+        time = round(boundary(arrival, record["through"], slack, notes, record["pin"]), 1)
+        top = any(direction == "output" for _, direction in record["ports"])
+        if top:
+            notes["top"].append(record["pin"])
+        tables[instances[instance]]["outputs"][port] = min(time, (1 - IO_SHARE) * PERIOD) if top else time
+        for pin in receivers:
+            receiver, receiver_port = split_pin(pin)
+            tables[instances[receiver]]["inputs"][receiver_port] = time
+        seams.append((record["pin"], arrival, slack, time, receivers))
+    return tables, seams
+
+
+def port_key(port):
+    name, _, index = port.partition("[")
+    return (name, int(index.rstrip("]")) if index else -1)
+
+
+def write_table(path, table, design):
+    lines = [
+        f"# Generated by syn/budgets.py (make budgets) from the synthesis of {design} at RL_LAYOUT",
+        "# Seam port bits and their boundary times in ps after the ideal edge",
+    ]
+    for kind in ("inputs", "outputs"):
+        lines.append(f"set rl_seam_{kind} {{")
+        for port in sorted(table[kind], key=port_key):
+            lines.append(f"  {{{port}}} {table[kind][port]:.1f}")
+        lines.append("}")
+    path.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", nargs=3, action="append", required=True,
+                        metavar=("DESIGN", "WORK", "BLOCKS"),
+                        help="unit, ORFS WORK_HOME of its synthesis, and its blocks separated by spaces")
+    parser.add_argument("--out", required=True, type=Path, help="folder of the budget tables")
+    parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--variant", default="base")
+    parser.add_argument("--sta", default="sta", help="OpenSTA executable")
+    args = parser.parse_args()
+
+    if not os.environ.get("FLOW_HOME"):
+        print("budgets: FLOW_HOME must name OpenROAD-flow-scripts' flow folder", file=sys.stderr)
+        return 2
+    args.out.mkdir(parents=True, exist_ok=True)
+    for design, work, block_list in args.unit:
+        blocks = block_list.split()
+        notes = {key: [] for key in ("constant", "unloaded", "failing", "feedthrough", "passing", "top")}
+        try:
+            log = run_sta(args.sta, Path(work), design, blocks, args.platform, args.variant)
+            instances, outputs = parse(log, blocks)
+            tables, seams = budgets(instances, outputs, notes)
+        except BudgetError as error:
+            print(f"budgets: {error}", file=sys.stderr)
+            return 2
+        for block, table in tables.items():
+            write_table(args.out / f"{block}.tcl", table, design)
+
+        times = [time for _, _, _, time, _ in seams]
+        print(f"{design}: {len(seams)} seam nets, {sum(len(seam[4]) for seam in seams)} input bits, "
+              f"boundary {min(times):.1f} to {max(times):.1f} ps")
+        for block in blocks:
+            table = tables[block]
+            print(f"  {block:<20} {len(table['inputs']):>5} inputs {len(table['outputs']):>5} outputs")
+        for key, label in (("constant", "a constant driver"), ("unloaded", "no timed load"),
+                           ("feedthrough", "a driver outside the block"),
+                           ("passing", "a path through the driving block"),
+                           ("top", "also a top-level output")):
+            if notes[key]:
+                print(f"  {len(notes[key])} seam nets with {label}, for example {notes[key][0]}")
+        for name, arrival, slack in notes["failing"]:
+            print(f"  {name}: slack {slack:.1f} ps at arrival {arrival:.1f} ps, the receiver gets less "
+                  f"than its synthesized delay")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
