@@ -11,11 +11,12 @@ from pathlib import Path
 PERIOD = 3125.0
 # Share of a top-level neighbor on its side of a port (see the SDC)
 IO_SHARE = 0.30
-# Each side of a seam gets this much on top of its synthesized delay before
-# the cycle is shared out in proportion, for what synthesis does not see: the
-# launching clock tree (up to 199 ps in the block layouts), the port buffers
-# and the wire to the pin.
-ALLOWANCE = 200.0
+# Allowances for what synthesis does not see. Every path pays the launching
+# clock tree (up to 199 ps in the block layouts), and every seam it crosses the
+# port buffers and the wire on both sides. The unit is timed with both, so that
+# a block that passes a path from one seam to another gets them too.
+LAUNCH = 200.0
+CROSSING = 150.0
 
 # Every output bit of every block instance, with the flat net behind it:
 # leaf driver and its arrival, leaf loads and their slack, the input bits of
@@ -55,65 +56,78 @@ proc latest {{pin}} {{
   return [expr {{max([get_property $pin arrival_max_rise], [get_property $pin arrival_max_fall])}}]
 }}
 
-set drivers [dict create]
+proc owner {{pin}} {{
+  global instances
+  foreach instance $instances {{
+    if {{[string first $instance/ $pin] == 0}} {{
+      return $instance
+    }}
+  }}
+  return ""
+}}
+
+# Pins on the net behind every block output bit
+set seams {{}}
 foreach name $instances {{
   foreach pin [get_pins $name/*] {{
     if {{[get_property $pin direction] ne "output"}} {{
       continue
     }}
-    puts "@output [get_full_name $pin]"
     set net [get_nets -quiet -of_objects $pin]
-    if {{$net eq ""}} {{
-      continue
-    }}
     set connected {{}}
-    set iterator [$net connected_pin_iterator]
-    while {{[$iterator has_next]}} {{
-      lappend connected [$iterator next]
-    }}
-    $iterator finish
-    foreach other $connected {{
-      set direction [get_property $other direction]
-      set full [get_full_name $other]
-      if {{[get_property $other is_port]}} {{
-        puts "@port $full $direction"
-      }} elseif {{[get_property $other is_hierarchical]}} {{
-        if {{$direction eq "input"}} {{
-          puts "@input $full"
-        }}
-      }} elseif {{$direction eq "output"}} {{
-        puts "@driver $full [latest $other]"
-        dict set drivers [get_full_name $pin] $other
-      }} elseif {{$direction eq "input"}} {{
-        puts "@load $full [get_property $other slack_max]"
+    if {{$net ne ""}} {{
+      set iterator [$net connected_pin_iterator]
+      while {{[$iterator has_next]}} {{
+        lappend connected [$iterator next]
       }}
+      $iterator finish
     }}
+    lappend seams $name $pin $connected
   }}
 }}
 
-# Arrival at the drivers over paths that enter the block at an input, with
-# every path from the block's own registers and macros cut
-set registers {{}}
-foreach cell [all_registers -cells] {{
-  set name [get_full_name $cell]
-  foreach instance $instances {{
-    if {{[string first $instance/ $name] == 0}} {{
-      dict lappend registers $instance $cell
+# Launching tree for setup, and the crossing delay from the driver to every
+# load in another block
+set_clock_latency -max {launch} [get_clocks i_clk]
+set_clock_latency -min 0 [get_clocks i_clk]
+foreach {{name pin connected}} $seams {{
+  set drivers {{}}
+  set loads {{}}
+  foreach other $connected {{
+    if {{[get_property $other is_port] || [get_property $other is_hierarchical]}} {{
+      continue
+    }}
+    set full [get_full_name $other]
+    if {{[get_property $other direction] eq "output"}} {{
+      lappend drivers $other
+    }} elseif {{[owner $full] ni [list $name ""]}} {{
+      lappend loads $other
+    }}
+  }}
+  if {{[llength $drivers] == 1 && [llength $loads] > 0}} {{
+    foreach load $loads {{
+      sta::set_assigned_delay -net -from $drivers -to $load -max {crossing}
     }}
   }}
 }}
-foreach name $instances {{
-  set cut [expr {{[dict exists $registers $name] ? [dict get $registers $name] : {{}}}}]
-  if {{[llength $cut] > 0}} {{
-    set_false_path -from $cut
-  }}
-  dict for {{pin driver}} $drivers {{
-    if {{[string first $name/ $pin] == 0}} {{
-      puts "@through $pin [latest $driver]"
+report_worst_slack -max
+
+foreach {{name pin connected}} $seams {{
+  puts "@output [get_full_name $pin]"
+  foreach other $connected {{
+    set direction [get_property $other direction]
+    set full [get_full_name $other]
+    if {{[get_property $other is_port]}} {{
+      puts "@port $full $direction"
+    }} elseif {{[get_property $other is_hierarchical]}} {{
+      if {{$direction eq "input"}} {{
+        puts "@input $full"
+      }}
+    }} elseif {{$direction eq "output"}} {{
+      puts "@driver $full [latest $other]"
+    }} elseif {{$direction eq "input"}} {{
+      puts "@load $full [get_property $other slack_max]"
     }}
-  }}
-  if {{[llength $cut] > 0}} {{
-    unset_path_exceptions -from $cut
   }}
 }}
 puts "@end"
@@ -152,6 +166,8 @@ def run_sta(sta, work, design, blocks, platform, variant):
             sdc=require(results / "1_synth.sdc"),
             design=design,
             blocks=" ".join(blocks),
+            launch=LAUNCH,
+            crossing=CROSSING,
         )
     )
     log = objects / "rl_budgets.log"
@@ -167,7 +183,6 @@ def parse(log, blocks):
     """Block instances and one record per block output bit."""
     instances = {}
     outputs = []
-    by_pin = {}
     ended = False
     for line in log.read_text().splitlines():
         fields = line.split()
@@ -180,12 +195,8 @@ def parse(log, blocks):
             if fields[2] in instances.values():
                 raise BudgetError(f"{log}: {fields[2]} has more than one instance")
             instances[fields[1]] = fields[2]
-        elif tag == "@through" and len(fields) == 3 and fields[1] in by_pin:
-            by_pin[fields[1]]["through"] = number(fields[2])
         elif tag == "@output" and len(fields) == 2:
-            outputs.append({"pin": fields[1], "drivers": [], "loads": [], "inputs": [], "ports": [],
-                            "through": None})
-            by_pin[fields[1]] = outputs[-1]
+            outputs.append({"pin": fields[1], "drivers": [], "loads": [], "inputs": [], "ports": []})
         elif tag == "@driver" and len(fields) == 3 and outputs:
             outputs[-1]["drivers"].append((fields[1], number(fields[2])))
         elif tag == "@load" and len(fields) == 3 and outputs:
@@ -214,59 +225,68 @@ def owner(pin, instances):
     return None
 
 
-def boundary(arrival, passing, slack, notes, name):
-    """Boundary time of a seam from the driver's arrival and the slack through it."""
-    if slack is None:
-        # Nothing captures the seam, so the driver keeps its top-level share
-        notes["unloaded"].append(name)
-        return max(arrival, (1 - IO_SHARE) * PERIOD)
-    if slack <= 0:
-        notes["failing"].append((name, arrival, slack))
-        return arrival
-    # A path that enters the driving block at an input crosses one block more
-    # than a path from the block's own registers, so it needs one allowance more
-    need = arrival
-    if passing is not None:
-        notes["passing"].append(name)
-        need = max(arrival, passing + ALLOWANCE)
-    share = (need + ALLOWANCE) * PERIOD / (PERIOD - slack + need - arrival + 2 * ALLOWANCE)
-    return min(max(share, arrival), arrival + slack)
-
-
 def budgets(instances, outputs, notes):
-    """Seam inputs and outputs of every block, as boundary times in ps."""
-    tables = {block: {"inputs": {}, "outputs": {}} for block in instances.values()}
+    """Seam inputs and outputs of every block, as boundary times in ps.
+
+    The seam's point is the driver's arrival plus half the crossing. The unit
+    is then stretched by one factor until the seam with the least slack fills
+    the cycle, so that every block keeps at least its delays between its input
+    and output budgets, also on a path that passes through it.
+    """
+    tables = {block: {"inputs": {}, "outputs": {}, "constants": set()} for block in instances.values()}
     seams = []
     for record in outputs:
         instance, port = split_pin(record["pin"])
         receivers = [pin for pin in record["inputs"] if split_pin(pin)[0] in instances]
         if not receivers:
             continue
-        drivers = [(pin, arrival) for pin, arrival in record["drivers"] if owner(pin, instances) == instance]
         top_inputs = [pin for pin, direction in record["ports"] if direction == "input"]
         if len(record["drivers"]) != 1 or top_inputs:
             raise BudgetError(f"{record['pin']}: expected one leaf driver, found "
                               f"{[pin for pin, _ in record['drivers']] + top_inputs}")
-        if not drivers:
+        if owner(record["drivers"][0][0], instances) != instance:
             notes["feedthrough"].append(record["pin"])
         arrival = record["drivers"][0][1]
         if arrival is None:
-            # A tie cell never changes, so the receiver keeps its top-level budgets
+            # A tie cell never changes, so its receivers need not time it
             notes["constant"].append(record["pin"])
+            for pin in receivers:
+                receiver_instance, receiver_port = split_pin(pin)
+                tables[instances[receiver_instance]]["constants"].add(receiver_port)
             continue
         slacks = [slack for pin, slack in record["loads"] if owner(pin, instances) not in (instance, None)]
         slacks = [slack for slack in slacks if slack is not None]
-        slack = min(slacks) if slacks else None
-        time = round(boundary(arrival, record["through"], slack, notes, record["pin"]), 1)
-        top = any(direction == "output" for _, direction in record["ports"])
-        if top:
+        seams.append((record, receivers, arrival + CROSSING / 2, min(slacks) if slacks else None))
+
+    least = min(slack for _, _, _, slack in seams if slack is not None)
+    notes["least"] = least
+    if least > 0:
+        stretch = PERIOD / (PERIOD - least)
+    else:
+        notes["short"] = [record["pin"] for record, _, _, slack in seams if slack is not None and slack <= 0]
+        stretch = 1.0
+    notes["stretch"] = stretch
+
+    results = []
+    for record, receivers, point, slack in seams:
+        instance, port = split_pin(record["pin"])
+        if slack is None:
+            # Nothing captures the seam, so the driver keeps its top-level share
+            notes["unloaded"].append(record["pin"])
+            time = max(point * stretch, (1 - IO_SHARE) * PERIOD)
+        else:
+            time = point * stretch
+        time = round(time, 1)
+        if any(direction == "output" for _, direction in record["ports"]):
             notes["top"].append(record["pin"])
-        tables[instances[instance]]["outputs"][port] = min(time, (1 - IO_SHARE) * PERIOD) if top else time
+            tables[instances[instance]]["outputs"][port] = min(time, (1 - IO_SHARE) * PERIOD)
+        else:
+            tables[instances[instance]]["outputs"][port] = time
         for pin in receivers:
-            receiver, receiver_port = split_pin(pin)
-            tables[instances[receiver]]["inputs"][receiver_port] = time
-        seams.append((record["pin"], arrival, slack, time, receivers))
-    return tables, seams
+            receiver_instance, receiver_port = split_pin(pin)
+            tables[instances[receiver_instance]]["inputs"][receiver_port] = time
+        results.append((record["pin"], time))
+    return tables, results
 
 
 def port_key(port):
@@ -277,13 +297,18 @@ def port_key(port):
 def write_table(path, table, design):
     lines = [
         f"# Generated by syn/budgets.py (make budgets) from the synthesis of {design} at RL_LAYOUT",
-        "# Seam port bits and their boundary times in ps after the ideal edge",
+        "# Seam port bits and their boundary times in ps after the ideal edge, then",
+        "# the inputs that another block ties to a constant",
     ]
     for kind in ("inputs", "outputs"):
         lines.append(f"set rl_seam_{kind} {{")
         for port in sorted(table[kind], key=port_key):
             lines.append(f"  {{{port}}} {table[kind][port]:.1f}")
         lines.append("}")
+    lines.append("set rl_seam_constants {")
+    for port in sorted(table["constants"], key=port_key):
+        lines.append(f"  {{{port}}}")
+    lines.append("}")
     path.write_text("\n".join(lines) + "\n")
 
 
@@ -302,9 +327,10 @@ def main():
         print("budgets: FLOW_HOME must name OpenROAD-flow-scripts' flow folder", file=sys.stderr)
         return 2
     args.out.mkdir(parents=True, exist_ok=True)
+    status = 0
     for design, work, block_list in args.unit:
         blocks = block_list.split()
-        notes = {key: [] for key in ("constant", "unloaded", "failing", "feedthrough", "passing", "top")}
+        notes = {key: [] for key in ("constant", "unloaded", "feedthrough", "top", "short")}
         try:
             log = run_sta(args.sta, Path(work), design, blocks, args.platform, args.variant)
             instances, outputs = parse(log, blocks)
@@ -315,22 +341,24 @@ def main():
         for block, table in tables.items():
             write_table(args.out / f"{block}.tcl", table, design)
 
-        times = [time for _, _, _, time, _ in seams]
-        print(f"{design}: {len(seams)} seam nets, {sum(len(seam[4]) for seam in seams)} input bits, "
+        times = [time for _, time in seams]
+        print(f"{design}: {len(seams)} seam nets, "
+              f"{sum(len(table['inputs']) for table in tables.values())} input bits, "
+              f"least slack {notes['least']:.1f} ps, stretch {notes['stretch']:.3f}, "
               f"boundary {min(times):.1f} to {max(times):.1f} ps")
         for block in blocks:
             table = tables[block]
             print(f"  {block:<20} {len(table['inputs']):>5} inputs {len(table['outputs']):>5} outputs")
         for key, label in (("constant", "a constant driver"), ("unloaded", "no timed load"),
                            ("feedthrough", "a driver outside the block"),
-                           ("passing", "a path through the driving block"),
-                           ("top", "also a top-level output")):
+                           ("top", "also a top-level output"),
+                           ("short", "no slack left with the allowances")):
             if notes[key]:
                 print(f"  {len(notes[key])} seam nets with {label}, for example {notes[key][0]}")
-        for name, arrival, slack in notes["failing"]:
-            print(f"  {name}: slack {slack:.1f} ps at arrival {arrival:.1f} ps, the receiver gets less "
-                  f"than its synthesized delay")
-    return 0
+        if notes["short"]:
+            print(f"budgets: {design} does not fit the cycle with the allowances", file=sys.stderr)
+            status = 1
+    return status
 
 
 if __name__ == "__main__":

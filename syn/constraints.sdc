@@ -52,8 +52,9 @@ if {[llength $reset_port] > 0} {
 # receiver's input starts from then. Both sides of a seam take 2 % of the cycle
 # after the ideal edge as its earliest change, the figure every output is
 # already held to, with no tree latency on top, because the trees of two blocks
-# are built apart and neither can rely on the other's. The tables name port bits
-# of the RL_LAYOUT sizes.
+# are built apart and neither can rely on the other's. An input that another
+# block ties to a constant never changes and is not timed. The tables name port
+# bits of the RL_LAYOUT sizes.
 proc seam_port {name} {
   set port [get_ports -quiet $name]
   if {[llength $port] != 1} {
@@ -76,6 +77,9 @@ if {[info exists ::env(RL_SIZE)] && $::env(RL_SIZE) eq "RL_LAYOUT"} {
       set port [seam_port $name]
       set_output_delay -max [expr {$clk_period - $boundary}] -clock i_clk $port
       set_output_delay -min [expr {-$seam_min}] -clock i_clk $port
+    }
+    foreach name $rl_seam_constants {
+      set_false_path -from [seam_port $name]
     }
   }
 }

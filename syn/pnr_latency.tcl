@@ -21,8 +21,8 @@ proc rl_smallest_clock_latency {} {
 }
 
 # Data inputs of the block that are inputs of its unit as well. The seams to
-# other blocks, listed in the block's budget table, take no tree latency (see
-# the SDC).
+# other blocks, listed in the block's budget table, take no tree latency, and
+# the inputs tied to a constant are not timed (see the SDC).
 set rl_budget_dir [file join [file dirname [file normalize [info script]]] budgets]
 
 proc rl_unit_inputs {} {
@@ -35,6 +35,9 @@ proc rl_unit_inputs {} {
   source $table
   set seams [dict create]
   foreach {name boundary} $rl_seam_inputs {
+    dict set seams $name 1
+  }
+  foreach name $rl_seam_constants {
     dict set seams $name 1
   }
   set unit_inputs {}
