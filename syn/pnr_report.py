@@ -22,6 +22,7 @@ FIGURE_LINES = {
 IO_LATENCY = re.compile(r"^io_latency (-?\d+\.\d)$")
 CORNER_LINE = re.compile(r"^corner (\S+) setup (-?\d+\.\d) hold (-?\d+\.\d)$")
 # Hold again with the smaller of the clock tree step's and the routed latency
+# on the inputs from outside the unit (the seams to other blocks take none)
 RETIMED_LINE = re.compile(r"^retimed_corner (\S+) hold (-?\d+\.\d)$")
 
 # The router's violation report: one header per violation and its details
@@ -157,7 +158,7 @@ def main():
     clock_latency = float(figures["clock_latency"][0])
     retimed_latency = float(figures["retimed_latency"][0])
     if abs(retimed_latency - min(io_latency, clock_latency)) > 0.1:
-        print(f"pnr_report: hold was timed again with {retimed_latency} ps of input latency, "
+        print(f"pnr_report: hold was timed again with {retimed_latency} ps of unit input latency, "
               f"expected the smaller of {io_latency} and {clock_latency} ps", file=sys.stderr)
         return 2
     nets, routed = (int(value) for value in figures["nets"])
@@ -173,17 +174,17 @@ def main():
         ("Utilization (%)", figures["utilization"][0]),
         ("Signal nets routed", f"{routed:,} of {nets:,}"),
         ("Router DRC violations", str(drc)),
-        ("Input clock latency (ps)", f"{io_latency:.1f} of {clock_latency:.1f} in the routed tree"),
+        ("Unit input clock latency (ps)", f"{io_latency:.1f} of {clock_latency:.1f} in the routed tree"),
     ]
     for corner in corners:
         rows.append((f"Worst setup slack {corner} (ps)", f"{slack[corner][0]:+.1f}"))
         rows.append((f"Worst hold slack {corner} (ps)", f"{slack[corner][1]:+.1f}"))
-    rows.append(("Input clock latency re-timed (ps)", f"{retimed_latency:.1f}"))
+    rows.append(("Unit input clock latency re-timed (ps)", f"{retimed_latency:.1f}"))
     for corner in corners:
         rows.append((f"Re-timed hold slack {corner} (ps)", f"{retimed[corner]:+.1f}"))
     print(f"Layout of {args.design}")
     for name, value in rows:
-        print(f"  {name:<34} {value}")
+        print(f"  {name:<38} {value}")
 
     misses = []
     if routed != nets:
