@@ -97,7 +97,8 @@ Constraints
 -----------
 
 ``syn/constraints.sdc`` serves the whole top and every unit, because it only
-names ``i_clk`` and ``i_rst_n`` and finds the other ports itself.
+names ``i_clk`` and ``i_rst_n`` and finds the other ports itself. The blocks
+of ``make pnr`` also read their seam budgets from a table (see Seam budgets).
 
 .. list-table::
    :header-rows: 1
@@ -136,17 +137,18 @@ bit for all of it. ``make pnr`` therefore runs the clock tree step's timing
 repair itself (``SKIP_CTS_REPAIR_TIMING`` and the flow's ``POST_CTS_TCL``
 hook, ``syn/pnr_cts.tcl``). Before the repair it adds three quarters of the
 smallest clock latency at the block's flops, over both corners and rounded
-down to a whole picosecond, to the earliest change of every input, and writes
+down to a whole picosecond, to the earliest change of every input that comes
+from outside the unit, and writes
 that latency to ``4_rl_io_latency.rpt``. The quarter left is room for routing,
-which still changes the tree. Setup checks and the outputs are unchanged. A
-block without registers (``rl_l2_pipe_decide``) has no tree, and its inputs
-get no latency.
+which still changes the tree. Setup checks, the outputs and the seams to
+other blocks are unchanged. A block without registers
+(``rl_l2_pipe_decide``) has no tree, and its inputs get no latency.
 
 Routing can still shorten the tree by more than that quarter. The final report
 step therefore times hold once more with the routed parasitics, with every
-input changing 5 % of the period plus the smaller of two latencies after the
-edge: the one given after the clock tree and the smallest latency of the
-routed tree over both corners. A block must have no negative hold slack at
+input from outside the unit changing 5 % of the period plus the smaller of
+two latencies after the edge: the one given after the clock tree and the
+smallest latency of the routed tree over both corners. A block must have no negative hold slack at
 either corner in that timing as well. When the routed tree is the longer one,
 the timing is that of the flow's own final report, so the check is never
 looser than the latency the repair used.
@@ -215,9 +217,10 @@ ORFS flow on its own: floorplan with automatic macro placement, placement,
 clock tree, global and detailed routing, and the flow's final report, which
 times the block at both corners with parasitics extracted by OpenRCX. Every
 block reads the same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make
-synth``. The target runs outside CI, tries every block even after one has
-failed, and fails at the end if any block failed its flow or its figures. No
-GDS is written.
+synth``, and the SDC adds the block's seam budgets (see Seam budgets). The
+target runs outside CI, tries every block even after one has failed, and
+fails at the end if any block failed its flow or its figures. No GDS is
+written.
 
 .. list-table::
    :header-rows: 1
@@ -517,13 +520,98 @@ as the others, and no block has to wait for the others' abstracts.
 ``rl_l1_data`` holds little logic besides its four macros, so a synthesis of
 the whole tile may flatten it into ``rl_l1_core``.
 
-Every block gets the port budgets of the SDC, so a path that crosses from one
-block into another is timed in each of them against its own share of the
-cycle, 30 % at the input and 30 % at the output, and never end to end.
-``rl_l2_pipe_decide`` holds no register at all and is timed as a path from
-its inputs to its outputs within the 40 % left between the two budgets. The
-end-to-end paths of both units are timed before placement by ``make synth
-SYN_DESIGN=rl_l1`` and ``SYN_DESIGN=rl_l2_bank`` (see Units alone).
+The end-to-end paths of both units are timed before placement by ``make
+synth SYN_DESIGN=rl_l1`` and ``SYN_DESIGN=rl_l2_bank`` (see Units alone). In
+layout each block is timed against its seam budgets.
+
+Seam budgets
+~~~~~~~~~~~~
+
+A path from one block into another must fit in one cycle of the assembled
+unit. Every seam, an output bit of one block that drives inputs of other
+blocks, therefore splits the 3,125 ps cycle at a boundary time *b* after the
+ideal edge. The driving block gets an output delay of 3,125 ps − *b* on that
+bit and every receiving block an input delay of *b*. Both sides take 2 %
+(62.5 ps) after the ideal edge as the earliest change, that is an output min
+delay of −62.5 ps and an input min delay of 62.5 ps. The clock tree step adds
+no tree latency to these inputs, because the trees of two blocks are built
+apart and their latencies differ (33 ps in ``rl_l2_pipe_front`` against
+127 ps in ``rl_l2_pipe_stage``). A receiver with the longer tree repairs hold
+on its seam inputs for the difference.
+
+Each block has a table of its seam bits and their boundary times under
+``syn/budgets``. The SDC reads the table of ``DESIGN_NAME`` after the
+top-level budgets when ``RL_SIZE`` is ``RL_LAYOUT``, so the ports that a block
+shares with its unit keep those budgets. The whole top and the two units have
+no table. The tables are generated by ``make budgets``, which synthesizes
+``rl_l1`` and ``rl_l2_bank`` at the layout sizes under ``BUDGET_BUILD``
+(default ``$(BUILD)/budgets``) and runs ``syn/budgets.py``. This synthesis
+keeps every module (``SYNTH_MINIMUM_KEEP_SIZE=0``), because the platform's
+default flattens ``rl_l1_xreq``, ``rl_l1_data`` and ``rl_l2_mshr`` into their
+parents.
+
+The script times each unit in OpenSTA with the slow-corner Liberty files, the
+SDC and an ideal clock, with two allowances for what synthesis does not see.
+Every path launched at a register starts 200 ps late, for the launching clock
+tree (up to 199 ps in the block layouts), and every net from one block into
+another takes 150 ps, for the port buffers and the wire on both sides. The
+seam lies halfway along that net, at the driver's arrival *a* plus 75 ps. We
+then stretch the whole unit by one factor until the seam with the least slack
+*s* fills the cycle:
+
+.. code-block:: text
+
+   b = (a + 75) * 3125 / (3125 - s_least)
+
+One factor for the whole unit keeps every path consistent. A block gets at
+least its synthesized delays between its budgets, also on a path that passes
+through it, and a block that passes a path on from one seam to the next gets
+a crossing of its own as well. The driver thus gets at least its arrival plus
+275 ps and the receiver its synthesized delay plus 75 ps. For example,
+``rl_l2_pipe_decide`` gets 2,193.5 ps from ``i_p4[239]`` (input delay
+411.8 ps) to ``o_pass[29]`` (output delay 519.7 ps). The path takes 1,538.5 ps
+after synthesis, and the worst path of the block's layout took 1,619 ps.
+
+A few seams are special.
+
+* A seam driven by a tie cell never changes. Its receivers do not time it
+  (``set_false_path``) and give it no tree latency. These are 1,029 bits of
+  the error response in the tile (515 from ``rl_l1_check`` into ``rl_scope``
+  and 514 from ``rl_scope`` into ``rl_l1_rsp``) and 5 bits of
+  ``rl_l2_pipe_front``'s ``i_input_desc``.
+* A seam with no timed load keeps the driver's top-level share, with *b* at
+  70 % of the cycle or later.
+* An output that also leaves the unit keeps an output delay of at least 30 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Seams
+     - Input bits
+     - Least slack (ps)
+     - Stretch
+     - Smallest and largest *b* (ps)
+   * - ``rl_l1``
+     - 4,995
+     - 5,096
+     - 197.2
+     - 1.067
+     - 400.3 and 2,531.8
+   * - ``rl_l2_bank``
+     - 9,814
+     - 12,678
+     - 179.4
+     - 1.061
+     - 396.7 and 2,756.0
+
+Each block timed alone on its unit's netlist with its table has at least
+88.5 ps of setup slack (``rl_l2_pipe_replay``), and
+``rl_l2_pipe_decide`` synthesized alone has 130.9 ps. The tables hold the bits
+of the ``RL_LAYOUT`` sizes and must be generated again after a change to the
+RTL of either unit. The SDC stops with an error on a table entry that names
+no port of the block, and the clock tree step stops when the block lacks
+ports of its table.
 
 Reading the layout reports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -535,11 +623,11 @@ cell and macro areas with the utilization, the signal nets with at least two
 pins and how many of them have wires, the smallest clock latency of the routed
 tree and the worst setup and hold slack at each corner.
 
-The script then times hold again with the inputs' routed latency (see
-Constraints). It reads the latency that the clock tree step gave the inputs
-from ``4_rl_io_latency.rpt``, sets the inputs' min delay from the smaller of
-that and the routed latency, and writes the latency it used and the worst
-hold slack at each corner as extra lines. The flow's images after the script
+The script then times hold again with the routed latency on the inputs from
+outside the unit (see Constraints). It reads the latency that the clock tree
+step gave them from ``4_rl_io_latency.rpt``, sets their min delay from the
+smaller of that and the routed latency, and writes the latency it used and
+the worst hold slack at each corner as extra lines. The flow's images after the script
 still read the timing, so it then puts the clock tree step's input delays back
 and checks that the hold slack is again the one it wrote first.
 The last lines of the file from ``make pnr PNR_DESIGN=rl_l2_pipe_front`` are
