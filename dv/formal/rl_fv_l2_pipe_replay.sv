@@ -3,7 +3,9 @@
 // released when no older entry of its line is left, and a follower only
 // while every older entry of its line is in flight, its predecessor in P1. A small model of P0 to P3
 // around the queue takes picks or new requests, one pass a stage, and reports
-// each pass's outcome at P3 three cycles after P0.
+// each pass's outcome at P3 three cycles after P0. With PROGRESS, a ready chain
+// head is also checked to be passed over by at most 2 * DEPTH + 1 releases of
+// its own tile, whatever the credits do.
 module rl_fv_l2_pipe_replay
   import rl_pkg::*;
   import rl_l2_pipe_pkg::*;
@@ -13,6 +15,7 @@ module rl_fv_l2_pipe_replay
     parameter  int unsigned DEPTH = 4,
     // Helper invariants for k-induction
     parameter  bit          INVARIANTS = 1'b1,
+    parameter  bit          PROGRESS = 1'b0,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     input logic                       i_clk,
@@ -40,7 +43,8 @@ module rl_fv_l2_pipe_replay
     input logic      [   N_SECTOR-1:0] i_install_err,
     input logic                        i_release_valid,
     input logic                        i_wb_release_valid,
-    input logic      [    L2_WB_W-1:0] i_wb_release_idx
+    input logic      [    L2_WB_W-1:0] i_wb_release_idx,
+    input logic                        i_window_hold
 );
 
   // Model of P1 to P3, one pass a stage
@@ -118,6 +122,7 @@ module rl_fv_l2_pipe_replay
       .i_release_valid   (i_release_valid),
       .i_wb_release_valid(i_wb_release_valid),
       .i_wb_release_idx  (i_wb_release_idx),
+      .i_window_hold     (i_window_hold),
       .o_free_count      (free_count)
   );
 
@@ -261,7 +266,8 @@ module rl_fv_l2_pipe_replay
 
   always_comb begin
     if (check) begin
-      p_count : assert (32'(free_count) == DEPTH - 32'(ref_count));
+      p_count : assert (32'(u_replay.free_count_r) == DEPTH - 32'(ref_count));
+      p_count_out : assert ((free_count == u_replay.free_count_r) || (free_count == '0));
       p_no_overwrite : assert (!enq || !ref_valid_r[alloc_idx]);
       p_alloc_range : assert (!enq || (32'(alloc_idx) < DEPTH));
       p_pick_range : assert (!pick_valid || (32'(pick_idx) < DEPTH));
@@ -356,6 +362,39 @@ module rl_fv_l2_pipe_replay
             assert (!older_r[other][idx]);
           end
         end
+      end
+    end
+  end
+
+  // Progress: releases of other entries of its tile while an entry is a ready
+  // chain head
+  localparam int unsigned PASS_MAX = 2 * DEPTH + 1;
+  localparam int unsigned PASS_W = $clog2(PASS_MAX + 2);
+
+  logic [PASS_W-1:0] passed_r[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        passed_r[idx] <= '0;
+      end
+    end else begin
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        if (!u_replay.head_ready[idx]) begin
+          passed_r[idx] <= '0;
+        end else if (take && (pick_idx != RQ_IDX_W'(idx))
+                     && (u_replay.info_r[pick_idx].src == u_replay.info_r[idx].src)
+                     && (passed_r[idx] <= PASS_W'(PASS_MAX))) begin
+          passed_r[idx] <= passed_r[idx] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (check && PROGRESS) begin
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        p_pass_bound : assert (passed_r[idx] <= PASS_W'(PASS_MAX));
       end
     end
   end

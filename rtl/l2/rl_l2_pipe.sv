@@ -253,6 +253,7 @@ module rl_l2_pipe
       .i_release_valid   (o_fill_done_valid),
       .i_wb_release_valid(i_wb_release_valid),
       .i_wb_release_idx  (i_wb_release_idx),
+      .i_window_hold     (i_window_hold),
       .o_free_count      (rq_free)
   );
 

@@ -344,8 +344,16 @@ module rl_l2_pipe_decide
         decide.act = ACT_REPLAY;
       end
     end else if (win_block) begin
-      decide.act       = ACT_REPLAY;
-      decide.wait_kind = WAIT_NONE;
+      // Under hold the request waits in the queue for the hold to end.
+      // Replaying it at once would keep the pipeline and its tile's credits
+      // busy for as long as the hold lasts.
+      decide.act = ACT_REPLAY;
+      if (i_window_hold) begin
+        decide.wait_kind = WAIT_RESOURCE;
+        decide.wait_idx  = RES_HOLD;
+      end else begin
+        decide.wait_kind = WAIT_NONE;
+      end
     end else if (present && is_atomic && (missing == '0)) begin
       // Atomic on a full sector, read at P3 unless its old word is forwarded
       decide.act            = ACT_ATOMIC;

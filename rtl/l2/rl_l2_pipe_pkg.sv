@@ -57,6 +57,10 @@ package rl_l2_pipe_pkg;
     WAIT_RESOURCE
   } l2_wait_e;
 
+  // A resource wait with this index waits for the end of the window hold, one
+  // with index zero for any MSHR or write-back release
+  localparam logic [WAIT_IDX_W-1:0] RES_HOLD = WAIT_IDX_W'(1);
+
   // P2 decision
   typedef enum logic [3:0] {
     ACT_NONE,

@@ -3,7 +3,9 @@
 // that replays again never falls behind a younger one. Requests to one line
 // form a chain in arrival order and only the head of a chain is released,
 // except that an atomic on the word of the atomic released the cycle before
-// follows it at once and takes its result.
+// follows it at once and takes its result. The ready heads of each tile take
+// turns, and a tile's turn waits for its credits, so no entry can be passed
+// over for ever.
 module rl_l2_pipe_replay
   import rl_pkg::*;
   import rl_l2_pipe_pkg::*;
@@ -47,8 +49,13 @@ module rl_l2_pipe_replay
     input  logic                      i_release_valid,
     input  logic                      i_wb_release_valid,
     input  logic     [   L2_WB_W-1:0] i_wb_release_idx,
+    input  logic                      i_window_hold,
     output logic     [  RQ_CNT_W-1:0] o_free_count
 );
+
+  // Cycles a claimed turn may lack its credits before the input is stopped
+  localparam int unsigned CLAIM_WAIT = 32;
+  localparam int unsigned CLAIM_W = $clog2(CLAIM_WAIT + 1);
 
   typedef struct packed {
     logic                  valid;
@@ -86,6 +93,8 @@ module rl_l2_pipe_replay
   info_t                  info_r               [DEPTH];
 
   logic   [    DEPTH-1:0] eligible;
+  logic   [    DEPTH-1:0] head_ready;
+  logic   [    DEPTH-1:0] two_beats;
   logic   [    DEPTH-1:0] slot_ok;
   logic   [    DEPTH-1:0] follow;
   logic   [    DEPTH-1:0] chain_hit;
@@ -107,6 +116,19 @@ module rl_l2_pipe_replay
 
   logic                   upd_woken;
   logic                   upd_err;
+
+  // Turns of the tiles
+  logic   [     N_CU-1:0] turn_found;
+  logic   [ RQ_IDX_W-1:0] turn_idx             [ N_CU];
+  logic   [ RQ_IDX_W-1:0] turn_ptr_r           [ N_CU];
+  logic   [     N_CU-1:0] claim_valid_r;
+  logic   [ RQ_IDX_W-1:0] claim_idx_r          [ N_CU];
+  logic   [     N_CU-1:0] claim_two_r;
+  logic   [ RQ_IDX_W-1:0] turn_cur             [ N_CU];
+  logic   [     N_CU-1:0] turn_taken;
+  logic   [     N_CU-1:0] claim_short;
+  logic   [     N_CU-1:0] claim_starved;
+  logic   [  CLAIM_W-1:0] claim_wait_r         [ N_CU];
 
   assign enq    = i_upd_valid && i_upd_new && !i_upd_done;
   assign retire = i_upd_valid && !i_upd_new && i_upd_done;
@@ -158,8 +180,12 @@ module rl_l2_pipe_replay
                     || (wb_prev_valid_r && (wb_prev_idx_r == L2_WB_W'(i_upd_wait_idx)));
       end
       WAIT_RESOURCE: begin
-        upd_woken = i_release_valid || i_wb_release_valid || release_prev_valid_r
-                    || wb_prev_valid_r;
+        if (i_upd_wait_idx == RES_HOLD) begin
+          upd_woken = !i_window_hold;
+        end else begin
+          upd_woken = i_release_valid || i_wb_release_valid || release_prev_valid_r
+                      || wb_prev_valid_r;
+        end
       end
       default: begin
         upd_woken = 1'b1;
@@ -176,7 +202,8 @@ module rl_l2_pipe_replay
   // The pick does not look at the slots held by the passes ahead. P0 waits
   // for the slots of the entry picked and holds back new writers meanwhile.
   // Skipping an entry whose column is busy would let a stream of same-word
-  // atomics, which write that column every cycle, keep it out for ever.
+  // atomics, which write that column every cycle, keep it out for ever. Nor
+  // does the pick skip a tile's claimed turn for its credits (see below).
   always_comb begin
     for (int unsigned idx = 0; idx < DEPTH; idx++) begin
       // Write slots are not checked here, only what the entry reads
@@ -184,6 +211,7 @@ module rl_l2_pipe_replay
       l2_resv_t resv;
       /* verilator lint_on UNUSEDSIGNAL */
       logic     credit_ok;
+      logic     turn_ok;
       resv = resv_of(info_r[idx].op, info_r[idx].sectors, entry_r[idx].err);
       follow[idx] = entry_r[idx].pred_valid && i_p1_valid && (entry_r[idx].pred == i_p1_idx)
                     && !entry_r[idx].err && same_word(i_p1_desc,
@@ -191,11 +219,14 @@ module rl_l2_pipe_replay
       if (follow[idx]) begin
         resv.rd_cols = '0;
       end
-      credit_ok     = (resv.beats == 2'd2) ? i_credit_two[info_r[idx].src]
-                                           : i_credit_one[info_r[idx].src];
+      two_beats[idx] = resv.beats == 2'd2;
+      credit_ok = two_beats[idx] ? i_credit_two[info_r[idx].src] : i_credit_one[info_r[idx].src];
+      turn_ok = !claim_valid_r[info_r[idx].src] || (claim_idx_r[info_r[idx].src] == RQ_IDX_W'(idx));
+      head_ready[idx] = entry_r[idx].valid && !entry_r[idx].issued
+                        && (entry_r[idx].wait_kind == WAIT_NONE) && !entry_r[idx].pred_valid;
       eligible[idx] = entry_r[idx].valid && !entry_r[idx].issued
                       && (entry_r[idx].wait_kind == WAIT_NONE)
-                      && (!entry_r[idx].pred_valid || follow[idx]) && credit_ok;
+                      && (!entry_r[idx].pred_valid || follow[idx]) && credit_ok && turn_ok;
       slot_ok[idx] = ((resv.rd_cols & i_busy_cols) == '0) && !(resv.rd_bv && i_busy_bv)
                      && !i_busy_rsp;
     end
@@ -218,6 +249,71 @@ module rl_l2_pipe_replay
       end
     end
     o_pick_valid = found || (eligible != '0);
+  end
+
+  // Turns. Each tile's next ready chain head, from the tile's own pointer, is
+  // claimed unless it is released in this cycle. While a tile's turn is
+  // claimed, no other entry of that tile is picked, followers included, so the
+  // tile's credits build up for the claimed entry. Without turns, an entry that
+  // needs two credits could miss them for ever while entries of its tile that
+  // need one keep taking them. The pointer moves past a turn when it is
+  // released.
+  always_comb begin
+    for (int unsigned cu = 0; cu < N_CU; cu++) begin
+      logic [DEPTH-1:0] mine;
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        mine[idx] = head_ready[idx] && (info_r[idx].src == CU_W'(cu));
+      end
+      turn_idx[cu] = '0;
+      for (int idx = DEPTH - 1; idx >= 0; idx--) begin
+        if (mine[idx]) begin
+          turn_idx[cu] = RQ_IDX_W'(idx);
+        end
+      end
+      for (int idx = DEPTH - 1; idx >= 0; idx--) begin
+        if (mine[idx] && (RQ_IDX_W'(idx) >= turn_ptr_r[cu])) begin
+          turn_idx[cu] = RQ_IDX_W'(idx);
+        end
+      end
+      turn_found[cu] = mine != '0;
+      turn_cur[cu] = claim_valid_r[cu] ? claim_idx_r[cu] : turn_idx[cu];
+      turn_taken[cu] = i_pick_take && (claim_valid_r[cu] || turn_found[cu])
+                       && (o_pick_idx == turn_cur[cu]);
+      claim_short[cu] = claim_valid_r[cu]
+                        && !(claim_two_r[cu] ? i_credit_two[cu] : i_credit_one[cu]);
+      claim_starved[cu] = claim_wait_r[cu] == CLAIM_W'(CLAIM_WAIT);
+    end
+  end
+
+  // Turn pointers and claims
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned cu = 0; cu < N_CU; cu++) begin
+        turn_ptr_r[cu]   <= '0;
+        claim_idx_r[cu]  <= '0;
+        claim_wait_r[cu] <= '0;
+      end
+      claim_valid_r <= '0;
+      claim_two_r   <= '0;
+    end else begin
+      for (int unsigned cu = 0; cu < N_CU; cu++) begin
+        if (turn_taken[cu]) begin
+          turn_ptr_r[cu] <= (turn_cur[cu] == RQ_IDX_W'(DEPTH - 1)) ? '0 : turn_cur[cu] + 1'b1;
+        end
+        if (claim_valid_r[cu]) begin
+          if (turn_taken[cu]) begin
+            claim_valid_r[cu] <= 1'b0;
+            claim_wait_r[cu]  <= '0;
+          end else if (claim_short[cu] && !claim_starved[cu]) begin
+            claim_wait_r[cu] <= claim_wait_r[cu] + 1'b1;
+          end
+        end else if (turn_found[cu] && !turn_taken[cu]) begin
+          claim_valid_r[cu] <= 1'b1;
+          claim_idx_r[cu]   <= turn_idx[cu];
+          claim_two_r[cu]   <= two_beats[turn_idx[cu]];
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -251,7 +347,8 @@ module rl_l2_pipe_replay
           end
         end
         WAIT_RESOURCE: begin
-          if (i_release_valid || i_wb_release_valid) begin
+          if ((entry_r[idx].wait_idx == RES_HOLD) ? !i_window_hold
+                                                  : (i_release_valid || i_wb_release_valid)) begin
             entry_nxt[idx].wait_kind = WAIT_NONE;
           end
         end
@@ -335,7 +432,11 @@ module rl_l2_pipe_replay
     end
   end
 
-  assign o_free_count = free_count_r;
+  // A turn that has lacked its credits for CLAIM_WAIT cycles stops the bank
+  // input, so that no new request of its tile takes them. Its tile drains its
+  // responses, and acknowledgments are then the only other users of its
+  // credits.
+  assign o_free_count = (claim_starved != '0) ? '0 : free_count_r;
 
   // Loads and atomics wait for fetched sectors, so a read error answers them
   function automatic logic fetches(input logic [2:0] op);
@@ -483,6 +584,64 @@ module rl_l2_pipe_replay
   a_pick_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_take |-> pick_in_order)
   else $error("rl_l2_pipe_replay: entry released ahead of an older entry of its line");
+
+  // Turns. A claimed turn stays a ready chain head of its tile until it is
+  // released, and while it is claimed no other entry of the tile is.
+  logic [N_CU-1:0] claim_held;
+
+  always_comb begin
+    for (int unsigned cu = 0; cu < N_CU; cu++) begin
+      claim_held[cu] = !claim_valid_r[cu]
+                       || (head_ready[claim_idx_r[cu]] && (info_r[claim_idx_r[cu]].src == CU_W'(cu)));
+    end
+  end
+
+  a_claim_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &claim_held)
+  else $error("rl_l2_pipe_replay: claimed turn is not a ready chain head of its tile");
+
+  a_claim_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pick_take && claim_valid_r[info_r[o_pick_idx].src]
+    |-> o_pick_idx == claim_idx_r[info_r[o_pick_idx].src])
+  else $error("rl_l2_pipe_replay: entry released while another of its tile holds the turn");
+
+  // Progress. A tile's turns move toward every ready head, and each entry
+  // released out of turn is followed by a claim, so a ready head is passed over
+  // by at most two releases of its tile per queue entry.
+  localparam int unsigned PASS_MAX = 2 * DEPTH + 1;
+  localparam int unsigned PASS_W = $clog2(PASS_MAX + 2);
+
+  logic [PASS_W-1:0] passed_r[DEPTH];
+  logic [ DEPTH-1:0] pass_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        passed_r[idx] <= '0;
+      end
+    end else begin
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        if (!head_ready[idx]) begin
+          passed_r[idx] <= '0;
+        end else if (i_pick_take && (o_pick_idx != RQ_IDX_W'(idx))
+                     && (info_r[o_pick_idx].src == info_r[idx].src)
+                     && (passed_r[idx] <= PASS_W'(PASS_MAX))) begin
+          passed_r[idx] <= passed_r[idx] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+      pass_ok[idx] = passed_r[idx] <= PASS_W'(PASS_MAX);
+    end
+  end
+
+  a_pass_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &pass_ok)
+  else $error("rl_l2_pipe_replay: ready entry passed over beyond the bound");
 `endif
 
 endmodule
