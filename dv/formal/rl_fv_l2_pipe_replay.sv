@@ -391,11 +391,14 @@ module rl_fv_l2_pipe_replay
     end
   end
 
+  logic [DEPTH-1:0] pass_ok;
+
   always_comb begin
+    for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+      pass_ok[idx] = passed_r[idx] <= PASS_W'(PASS_MAX);
+    end
     if (check && PROGRESS) begin
-      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
-        p_pass_bound : assert (passed_r[idx] <= PASS_W'(PASS_MAX));
-      end
+      p_pass_bound : assert (&pass_ok);
     end
   end
 

@@ -36,6 +36,7 @@ PROOFS = [
     ("l2_pipe_replay", "l2_pipe_replay.sby", "induct", "unbounded (smtbmc k-induction, depth 4)"),
     ("xbar_req_bank_cover", "xbar_req_bank.sby", "cover", "cover, depth 16"),
     ("l2_pipe_replay_cover", "l2_pipe_replay.sby", "cover", "cover, depth 24"),
+    ("l2_pipe_replay_progress", "l2_pipe_replay.sby", "progress", "bounded (smtbmc yices, depth 24)"),
     ("l2_wt", "l2_wt.sby", "prove", "unbounded (smtbmc k-induction, depth 8)"),
     ("scope_cover", "scope.sby", "cover", "cover, depth 16"),
     ("l1_mshr_cover", "l1_mshr.sby", "cover", "cover, depth 24"),

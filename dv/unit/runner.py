@@ -33,8 +33,9 @@ To join the suite, the unit's name goes into UNITS in the Makefile, which runs
 the unit name their tests as unit:<name>:<test>, and the unit goes into
 MUTANT_UNITS once its own tests pass.
 
---size names a reduced size set of rl_pkg (RL_LAYOUT): the testbench is built
-with that define, and the tests read the set's counts through sizes.py.
+--size names a reduced size set of rl_pkg (RL_LAYOUT, RL_FORMAL): the
+testbench is built with that define, and the tests read the set's counts
+through sizes.py.
 
 A run prints "<name>: N passed, N failed" from the results file and fails when
 a test failed, no test ran or the simulator left no results file.
@@ -110,7 +111,7 @@ def main(unit, argv=None):
     parser.add_argument("--test", default=None, help="run only this test (or a comma-separated list)")
     parser.add_argument("--seed", default=unit.seed, type=int, help="Python random seed")
     parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
-    parser.add_argument("--size", default="", help="size set of rl_pkg to build with (RL_LAYOUT)")
+    parser.add_argument("--size", default="", help="size set of rl_pkg to build with (RL_LAYOUT, RL_FORMAL)")
     parser.add_argument("--replace", action="append", default=[], metavar="FILE=PATH",
                         help="build with PATH in place of the source FILE")
     args = parser.parse_args(argv)
