@@ -336,10 +336,12 @@ nothing, so it fetches again after that fill.
 =====================================  =========================================
 Window case at P2                      Outcome
 =====================================  =========================================
-Window store or atomic, hold set or    Replays, ready at once
-no write-through entry left
-Window fetch or merge, hold set or a   Replays, ready at once
-write-through of the line queued
+Window store, atomic, fetch or merge,  Replays and waits in the queue until the
+hold set                               hold ends
+Window store or atomic, no             Replays, ready at once
+write-through entry left
+Window fetch or merge, a write-through Replays, ready at once
+of the line queued
 Window store or atomic that goes on    Writes the L2 copy with dirty clear, no
                                        response at P4 (its credit returns at
                                        P3), pushed to ``rl_l2_wt`` at P5
@@ -378,19 +380,25 @@ Replay queue
 
 The queue holds ``L2_REPLAY`` (48) descriptors. An entry carries the request
 header, its tile and its payload index, a wait cause (none, an MSHR index, a
-write-back index, or any release), an error flag, and a link to the entry
-ahead of it on the same line. Entries of one line form a chain in arrival
-order, and only the head of a chain is released, apart from the followers
-below. An entry stays in place while it is issued, and P3 either frees it or
-gives it a new cause. A replay that fails again therefore keeps its position,
-so a younger request to the line can never overtake it.
+write-back index, any release, or the end of the window hold), an error flag,
+and a link to the entry ahead of it on the same line. Entries of one line
+form a chain in arrival order, and only the head of a chain is released,
+apart from the followers below. An entry stays in place while it is issued,
+and P3 either frees it or gives it a new cause. A replay that fails again
+therefore keeps its position, so a younger request to the line can never
+overtake it.
 
 An entry becomes ready when its cause clears:
 
 * the fill of its MSHR installed at P5 (a load or atomic whose sectors had a
   read error is marked to answer with an error instead),
 * a write response for its write-back entry,
-* any MSHR release or write-back release for a resource wait.
+* any MSHR release or write-back release for a resource wait,
+* ``i_window_hold`` low, for a window request that the hold held back.
+
+The last is a resource wait with index ``RES_HOLD``. The queue checks the
+hold's level every cycle, so it also covers a hold that ended before the
+entry's cause was recorded.
 
 A cause decided at P2 is recorded at P3, so a release in either of those two
 cycles would be missed. The queue compares every new cause with the releases
@@ -402,6 +410,31 @@ one a cycle. The pick does not look at slots. P0 takes the picked entry once
 its slots are free and meanwhile holds back new stores and atomics (see Slots
 and response beats). If the pick skipped an entry whose column was busy, the
 entry could wait for ever behind a stream of atomics on that column.
+
+Credits need the same care. A load with two response beats needs two credits
+of its tile, while other entries of the tile may need one. If those took a
+credit whenever one was free, the two-beat load could wait for ever. For
+example, two window loads of one tile that wait for write-throughs of their
+lines replay at once, and each holds one of the tile's two credits from P0 to
+P3, so the tile never has both. The ready chain heads of each tile therefore
+take turns. Each tile has a pointer of its own, and the tile's first ready
+head from that pointer is claimed in the cycle after it is found, unless it
+was picked in that cycle. While a tile's turn is claimed, no other entry of
+that tile is picked (followers included), and the claimed entry waits for its
+credits instead of being skipped. Once it is picked, the tile's pointer moves
+past it and the claim ends. Other tiles are not held up.
+
+The claims are registered, so the round-robin pick only gains an AND term,
+and a tile whose turn goes at once loses no cycle. A ready chain head is
+passed over by at most twice ``L2_REPLAY`` plus one picks of its own tile. The
+tile's pointer only moves toward it, and an entry picked out of turn is
+followed by a claim. ``a_pass_bound`` checks this bound in every simulation.
+
+New requests of the tile could still take the credits between picks. A
+claimed turn that has lacked its credits for 32 cycles (``CLAIM_WAIT``)
+therefore makes the queue report no free entry until it is picked, which
+stops the bank input. Acknowledgment passes are then the only other users of
+the tile's credits, and the tile keeps draining its responses.
 
 An atomic whose predecessor in the chain was released in the previous cycle
 (the pass now in P1), and which names the same word with the same size, is
@@ -427,7 +460,8 @@ the failed follower in P5 every time it comes back.
 
 The bank input takes a new beat only while at least five entries are free.
 At most two beats in the input FIFO and three new requests in P1 to P3 can
-still need an entry, so the queue cannot overflow.
+still need an entry, so the queue cannot overflow. A starved turn (see above)
+also stops the input.
 
 Input and payload buffer
 ------------------------
@@ -488,13 +522,14 @@ Unit tests
 
 ``make unit-l2`` builds banks 0 and 1 with the DRAM port multiplexer under
 Verilator and runs the cocotb tests in ``test_l2_bank.py``, and
-``make unit-l2-layout`` runs them again at the ``RL_LAYOUT`` sizes. Most tests
+``make unit-l2-layout`` runs them again at the ``RL_LAYOUT`` sizes
+(``--size RL_FORMAL`` builds the smallest sizes too). Most tests
 use bank 0 only. An AxiRam serves the port behind a pipelined latency stage
 on the read address channel, and can add a fixed latency per burst on top.
 Each bank has a host port of its own, served by an AxiRam with a fixed read
-latency per burst and write errors injected by line. The test drives the
-window, generation, hold and sweep inputs, and the model takes the host's copy
-of the window lines when the window opens.
+and write latency per burst and write errors injected by line. The test
+drives the window, generation, hold and sweep inputs, and the model takes the
+host's copy of the window lines when the window opens.
 Read errors are injected by sector, and ``--seed`` of ``dv/unit/l2/run.py``
 sets the Python random seed (1 by default). The model is a byte image of memory
 updated in the order the bank accepts requests, which is exact because the
@@ -582,6 +617,20 @@ test_scrub_urgent_busy_bank   Urgent sweep of both banks within 300 cycles
                               while same-word atomics keep them busy
 test_hold_drains              Window busy falls under hold, no host traffic
                               starts, and everything completes after it
+test_hold_woken_two_beats     Under hold, with two credits of its tile
+                              left, a four-sector window load woken by its
+                              fetch is answered while two held-back
+                              one-sector loads of the tile are queued, and
+                              window busy falls
+test_turn_among_replays       With two credits of its tile left, a
+                              four-sector load woken by its fill is answered
+                              within 400 cycles while two one-sector window
+                              loads of the tile replay behind write-throughs
+                              that take 3,000 cycles
+test_turn_stops_input         A four-sector load woken with one credit of
+                              its tile left: the bank input stays closed
+                              until the credits return, then the load is
+                              answered
 test_window_random_mix        3,000 loads, stores and atomics on window and
                               DRAM lines of two sets, with advances, idle
                               and urgent sweeps and holds at random, then

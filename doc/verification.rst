@@ -612,7 +612,7 @@ Unit         Top                                                       Tests
 ``xbar``     ``rl_xbar``                                               5
 ``l1``       ``tb_l1``, with the tile tests (``test_l1``) and the      28
              scope engine tests (``test_scope``)
-``l2``       ``tb_l2_bank``                                            33
+``l2``       ``tb_l2_bank``                                            36
 ``l2_mshr``  ``tb_l2_mshr``                                            12
 ``l2_wt``    ``tb_l2_wt``                                              6
 ``atom``     ``rl_l2_atom``, against softfloatpy and a Python model    8
@@ -629,9 +629,14 @@ bank pipeline note.
 ``l2`` suites once more at the ``RL_LAYOUT`` sizes that ``make pnr`` lays
 out, with the counts read from ``rl_pkg`` by ``dv/unit/sizes.py``. At those
 sizes 16 MSHRs per bank cannot cover a 200-cycle memory, so ``test_stream`` of
-the ``l2`` suite is an expected failure in that build only. CI runs the unit
-suites at the product sizes only, inside ``make coverage``, so the
-``RL_LAYOUT`` runs belong to ``make test`` alone.
+the ``l2`` suite is an expected failure in that build only. The ``l2`` suite
+also builds at the ``RL_FORMAL`` sizes (``--size RL_FORMAL``, not part of
+``make test``), where a tile has two response credits a bank. There
+``test_hit_bandwidth``, ``test_atomic_chain`` and ``test_atomic_throughput``
+are expected failures, because two credits cannot carry the product's rates,
+and ``test_stream`` as well. CI runs the unit suites at the product sizes
+only, inside ``make coverage``, so the ``RL_LAYOUT`` runs belong to
+``make test`` alone.
 
 Coverage
 --------
@@ -669,7 +674,7 @@ These figures are from the ``make coverage`` step of the two-core run of
 ``bash .ci/run`` under Measured times, in which every unit test and every
 top-level test passed except the listed known failure
 ``test_target_fence_latency_warps``, whose data counts as well. The
-uncovered lines are in ``rl_l2_pipe_replay`` (lines 148, 149, 152 and 153,
+uncovered lines are in ``rl_l2_pipe_replay`` (lines 170, 171, 174 and 175,
 and the two ``if`` branches above them), which wake a replay entry whose
 MSHR installs in the cycle of the entry's update or the cycle before.
 
@@ -793,6 +798,8 @@ Proof                             Unit and size                                 
                                   (``RL_FORMAL_FAIR``), ``STALL`` 1
 ``l2_pipe_replay``                ``rl_l2_pipe_replay`` at ``RL_FORMAL`` widths,  smtbmc yices,
                                   ``DEPTH`` 4 (six at ``RL_FORMAL``)              k-induction depth 4
+``l2_pipe_replay_progress``       as above, bound on passes over a ready entry    smtbmc yices, bmc,
+                                                                                  depth 24
 ``l1_mshr``                       ``rl_l1_mshr`` with ``rl_l1_fill`` at           abc pdr
                                   ``RL_FORMAL`` (four MSHRs, two merge slots,
                                   four sets)
@@ -805,9 +812,10 @@ Ten cover tasks                   one a unit (``<unit>_cover``,                 
                                   ``sys_gen_cover_small``)                        depth 12 to 50
 ================================  ==============================================  ====================
 
-Of the 27 tasks, 14 run in prove mode and are unbounded, ten by abc pdr and
-four by k-induction. Three run in bmc mode (``sys_gen_progress_small``,
-``scope_bound``, ``l2_mshr_bursts``) and hold only to their depth. The other
+Of the 28 tasks, 14 run in prove mode and are unbounded, ten by abc pdr and
+four by k-induction. Four run in bmc mode (``sys_gen_progress_small``,
+``scope_bound``, ``l2_mshr_bursts``, ``l2_pipe_replay_progress``) and hold
+only to their depth. The other
 ten are cover tasks, which only show that their events are reached within
 their depth and prove no property. The properties of each proof are:
 
@@ -868,7 +876,10 @@ their depth and prove no property. The properties of each proof are:
   entry in use and not in flight with the line and tag it arrived with, every
   outcome at P3 is for an entry in flight, and entries of one line are
   released in arrival order (a follower while every older entry of its line
-  is in flight, one of them in P1).
+  is in flight, one of them in P1). The output free count is the count or,
+  while a turn starves, zero. ``l2_pipe_replay_progress`` adds, with credits
+  chosen by the solver, that a ready chain head is passed over by at most
+  twice ``DEPTH`` plus one (nine) picks of its own tile.
 * **L1 MSHR file and fill stage.** No fill makes valid a sector invalidated
   after its entry was allocated, a fill writes only an allocated entry into
   the set and way of its line, a replay comes only after every beat of its
@@ -900,7 +911,8 @@ Module                            Assertions
 ``rl_xbar_req_bank``              ``a_source_order``
 ``rl_xbar_rsp_port``              ``a_queue_served``
 ``rl_l2_wt``                      ``a_aw_order``, ``a_ack_order``
-``rl_l2_pipe_replay``             ``a_alloc_free``, ``a_pick_waiting``, ``a_pick_order``
+``rl_l2_pipe_replay``             ``a_alloc_free``, ``a_pick_waiting``, ``a_pick_order``,
+                                  ``a_claim_ready``, ``a_claim_alone``, ``a_pass_bound``
 ``rl_scope``                      ``a_fence_after_acks``, ``a_park_after_acks``, counter
                                   overflow and underflow
 ``rl_l1_mshr``, ``rl_l1_fill``    ``a_fill_fresh``, ``a_merge_placed``, ``a_answer_once``,
@@ -938,7 +950,10 @@ What is not proved
   ``test_system_one_warp_stores_held``.
 * The replay queue is proved at four entries, two fewer than at the
   ``RL_FORMAL`` sizes, and the scope engine and both MSHR files at the
-  ``RL_FORMAL`` sizes only.
+  ``RL_FORMAL`` sizes only. The replay queue's bound on passes over a ready
+  entry holds only to depth 24 in the proofs, and at every size as
+  ``a_pass_bound`` in simulation. An unbounded proof would need invariants
+  that tie each entry's count to its tile's pointer and claim.
 * Neither MSHR proof shows progress, so a fill or replay that never comes is
   not caught. The L1 proof does not look at data and takes a sector as valid
   when the fill stage installs it. The L2 burst properties are bounded to 13
