@@ -63,8 +63,11 @@ Per-warp state
      - Line address and four control bits in flops, 2 x 602 bits in the register file
      - Line address, old epoch and beats of a parked store or atomic
    * - ``stamp_r``
-     - 17
+     - 16
      - Cycle in which the warp's release arrived
+   * - ``lap_r``
+     - 2
+     - Wraps of the cycle count since the stamp, saturating at two
    * - ``reach_r``
      - 7
      - Warp number plus one plus the answers picked since the warp's fence
@@ -407,10 +410,12 @@ Release wait
 For every release the engine reports the cycles from its arrival at the
 engine to the fence answer leaving the table or to the parked access issuing
 (``o_release_valid`` and ``o_release_wait``, one report a cycle, the larger if
-a fence and a parked access finish together). Waits from 65,536 to 131,071
-cycles are reported as 65,535. The arrival is stamped with a 17-bit cycle
-count, so a longer wait is reported modulo 2^17. The register block keeps the maximum over all tiles in
-``RELEASE_WAIT_MAX``.
+a fence and a parked access finish together). Every wait from 65,535 cycles
+on is reported as 65,535. The arrival is stamped with a 16-bit cycle count,
+and each warp also counts the wraps of that count since its stamp, up to two
+(``lap_r``). After one wrap the 17-bit difference decides whether the wait has
+reached the cap, and after two it has. The register block keeps the maximum
+over all tiles in ``RELEASE_WAIT_MAX``.
 
 Ports
 -----
@@ -501,6 +506,9 @@ granted, and that no far acquire fence completes before those loads.
    * - ``test_release_behind_stuck_store``
      - Store-release and release fence behind a store stuck at a held bank,
        younger stores of the parked warp flowing, release wait report
+   * - ``test_release_wait_cap``
+     - Release fence and store-release that wait over 131,072 cycles for
+       stores at a held bank, both reported as 65,535
    * - ``test_load_order_by_grant``
      - Release fence, store-release and acquire fence behind a load stuck at a
        held bank, and their completion soon after its grant

@@ -79,7 +79,7 @@ module rl_scope
 );
 
   localparam int unsigned CNT_W = 8;
-  localparam int unsigned STAMP_W = RELEASE_WAIT_W + 1;
+  localparam int unsigned LAP_W = 2;
   localparam int unsigned REACH_W = $clog2(2 * N_WARP);
 
   typedef enum logic [1:0] {
@@ -95,7 +95,9 @@ module rl_scope
   } sys_e;
 
   typedef logic [CNT_W-1:0] count_t;
-  typedef logic [STAMP_W-1:0] stamp_t;
+  typedef logic [RELEASE_WAIT_W-1:0] stamp_t;
+  typedef logic [RELEASE_WAIT_W:0] wait_t;
+  typedef logic [LAP_W-1:0] lap_t;
 
   // Request decode
   logic    [       LADDR_W-1:0]              in_laddr;
@@ -216,16 +218,20 @@ module rl_scope
   // Release wait
   stamp_t                                    now_r;
   stamp_t  [        N_WARP-1:0]              stamp_r;
+  lap_t    [        N_WARP-1:0]              lap_r;
+  logic                                      now_wrap;
   logic                                      fence_release_done;
-  stamp_t                                    fence_wait;
-  stamp_t                                    park_wait;
+  wait_t                                     fence_wait;
+  wait_t                                     park_wait;
   logic    [RELEASE_WAIT_W-1:0]              fence_wait_sat;
   logic    [RELEASE_WAIT_W-1:0]              park_wait_sat;
   logic                                      release_valid_r;
   logic    [RELEASE_WAIT_W-1:0]              release_wait_r;
 
-  function automatic logic [RELEASE_WAIT_W-1:0] saturate(input stamp_t wait_cycles);
-    return wait_cycles[STAMP_W-1] ? '1 : wait_cycles[RELEASE_WAIT_W-1:0];
+  // Wait capped at all ones
+  function automatic logic [RELEASE_WAIT_W-1:0] saturate(input logic lapped,
+                                                         input wait_t wait_cycles);
+    return (lapped || wait_cycles[RELEASE_WAIT_W]) ? '1 : wait_cycles[RELEASE_WAIT_W-1:0];
   endfunction
 
   // Request decode
@@ -662,14 +668,19 @@ module rl_scope
   assign o_clear_sectors = clear_sectors_r;
 
   // Release wait, from the cycle a release leaves the port to its response
-  // or to its issue from the parking slot
+  // or to its issue from the parking slot. Each warp counts the wraps of the
+  // cycle count since its stamp, up to two. After two wraps the wait is past
+  // the cap whatever the count reads, so no wait is reported modulo the count.
   always_comb begin
     fence_release_done = fence_fire && fence_release_r[warp_idx(fence_pick)];
-    fence_wait         = now_r - stamp_r[warp_idx(fence_pick)];
-    park_wait          = now_r - stamp_r[warp_idx(park_req.hdr.warp)];
-    fence_wait_sat     = saturate(fence_wait);
-    park_wait_sat      = saturate(park_wait);
+    fence_wait = {lap_r[warp_idx(fence_pick)][0], now_r} - {1'b0, stamp_r[warp_idx(fence_pick)]};
+    park_wait = {lap_r[warp_idx(park_req.hdr.warp)][0], now_r} -
+        {1'b0, stamp_r[warp_idx(park_req.hdr.warp)]};
+    fence_wait_sat = saturate(lap_r[warp_idx(fence_pick)][1], fence_wait);
+    park_wait_sat = saturate(lap_r[warp_idx(park_req.hdr.warp)][1], park_wait);
   end
+
+  assign now_wrap = (now_r == '1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -692,6 +703,19 @@ module rl_scope
   always_ff @(posedge i_clk) begin
     if (flip) begin
       stamp_r[in_row] <= now_r;
+    end
+  end
+
+  // Laps since the stamp, saturating at two
+  always_ff @(posedge i_clk) begin
+    for (int unsigned warp = 0; warp < N_WARP; warp++) begin
+      if (!i_rst_n) begin
+        lap_r[warp] <= '0;
+      end else if (flip && in_row == WARP_IDX_W'(warp)) begin
+        lap_r[warp] <= {1'b0, now_wrap};
+      end else if (now_wrap && !lap_r[warp][1]) begin
+        lap_r[warp] <= lap_r[warp] + 1'b1;
+      end
     end
   end
 
@@ -740,6 +764,19 @@ module rl_scope
   a_split_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mid_store_r |-> !park_req_valid)
   else $error("rl_scope: released beat between the beats of a store");
+
+  logic lap_over;
+
+  always_comb begin
+    lap_over = 1'b0;
+    for (int unsigned warp = 0; warp < N_WARP; warp++) begin
+      lap_over |= (lap_r[warp] == '1);
+    end
+  end
+
+  a_lap_saturated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lap_over)
+  else $error("rl_scope: release wait lap count past two");
 
   a_sys_done_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sys_acq_done |-> o_sys_acq_req)

@@ -191,6 +191,7 @@ class Env:
         self.sys_events = []
         self.flash_cycles = []
         self.release_wait_max = 0
+        self.release_waits = []
         self.park_issues = []
         # Response beats offered to the CU port: first cycle seen, and the
         # wait of each one that left, as (source, warp, tag, half, offered, left)
@@ -402,7 +403,8 @@ class Env:
         if int(dut.o_flash.value):
             self.flash_cycles.append(self.cycle)
         if int(dut.o_release_valid.value):
-            self.release_wait_max = max(self.release_wait_max, int(dut.o_release_wait.value))
+            self.release_waits.append(int(dut.o_release_wait.value))
+            self.release_wait_max = max(self.release_wait_max, self.release_waits[-1])
         if int(dut.o_park_done.value):
             self.park_issues.append((self.cycle, int(dut.o_park_warp.value)))
         done = 0

@@ -97,6 +97,39 @@ async def test_release_behind_stuck_store(dut):
     assert waited - 8 <= env.release_wait_max <= waited, "release wait report off"
 
 
+# A wait the report must cap, longer than two laps of the cycle stamp
+LONG_WAIT = 131_100
+RELEASE_WAIT_CAP = (1 << 16) - 1
+
+
+@cocotb.test()
+async def test_release_wait_cap(dut):
+    """A release fence and a store-release wait more than 131,072 cycles for
+    stores held at a bank, and the release wait report reads 65,535."""
+    env = await start(dut, latency=(8, 12))
+    held = lines_in_bank(0, 2)
+    flag = lines_in_bank(1, 1)[0]
+    env.hold_bank(0)
+
+    fence_store = env.store(held[0], 0b0001, key=key(env, 5))
+    fence = env.fence(SEM_RELEASE, SCOPE_DEVICE, key=key(env, 5))
+    park_store = env.store(held[1], 0b0010, key=key(env, 6))
+    release = env.store(flag, 0b0001, sem=SEM_RELEASE, scope=SCOPE_DEVICE, key=key(env, 6))
+    await env.run(until=lambda: release.accepted is not None, limit=200)
+    await env.run(cycles=LONG_WAIT, until_idle=False)
+    assert fence.done is None and release.sent is None, "release completed at a held bank"
+
+    env.free_bank(0)
+    await env.run()
+    assert fence.done > fence_store.done and release.sent > park_store.done
+    waits = (fence.done - fence.accepted, release.sent - release.accepted)
+    dut._log.info("release waits %s cycles, reported %s", waits, env.release_waits)
+    assert min(waits) > LONG_WAIT
+    assert len(env.release_waits) == 2, f"{len(env.release_waits)} release wait reports"
+    assert all(wait == RELEASE_WAIT_CAP for wait in env.release_waits), \
+        f"release waits of {waits} cycles reported as {env.release_waits}"
+
+
 @cocotb.test()
 async def test_load_order_by_grant(dut):
     """Releases wait for the grant of an older load stuck in front of a held bank
