@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import Event, RisingEdge
 
 from rl_env import INIT_CYCLES, Env, blocks_warp, fence, line_of, load, record_figure, store
-from rl_types import LINE_BYTES, N_BANK, N_CU, SECTOR_BYTES, Op, Scope, Sem, bank_of
+from rl_types import LINE_BYTES, N_BANK, N_CU, SECTOR_BYTES, Scope, Sem, bank_of
 from test_system import WriteThroughs
 
 WORD_BYTES = 4
@@ -42,16 +42,20 @@ STREAM_BUSY = 75
 MIN_COUNTED = 500
 POLL_LIMIT = 2000
 
-# Release fences of several warps of one CU
-BURST_WARPS = (2, 8)
-BURST_ROUNDS = 150
-BURST_ORDERS = ("stores first", "warp by warp", "mixed")
-BURST_TRAFFIC = ("none", "loads", "fences", "loads and fences")
-LATE_FENCE_SHARE = 0.4
+# Release fences of several warps of one CU: the releasing and the loading warps, idle cycles
+# and stores before each fence, and the cycles and share of late fences of each phase
+FENCE_WARPS = tuple(range(12))
+LOAD_WARPS = tuple(range(24, 48))
+LOAD_DEPTH = 6
+FENCE_IDLE = (0, 3)
+FENCE_STORES = (1, 3)
+FENCE_PHASES = ((20_000, 0.0), (10_000, 0.4))
 LATE_FENCE_DELAY = (4, 28)
-RIVAL_WARPS = tuple(range(24, 32))
-# Beats of the tile's request queue, which a fence passes before its table
-REQUEST_QUEUE_BEATS = 3
+# A fence that waits in the scope engine can be picked in the cycle after its last older
+# acknowledgment. A fence reaches the engine's table two cycles after its acceptance, or three
+# when another warp's fence is offered to the engine ahead of it.
+FENCE_ACK_LEAD = 1
+FENCE_TAKE_LEAD = 3
 MIN_CONTENDED = 100
 
 
@@ -1344,14 +1348,14 @@ async def test_mp_acquire_fence_older_load(dut):
 # Acquire while a fill is in flight
 
 
-async def stream_loads(env, rng, cu, lines, warps, stop, depth=2, issued=None):
+async def stream_loads(env, rng, cu, lines, warps, stop, depth=2, issued=None, scopes=(Scope.WG, Scope.DEVICE)):
     """Keep the CU's response port busy with loads of resident lines from other warps: device
     loads that cross the crossbar and workgroup loads that hit the L1."""
     waiting = []
     while not stop.is_set():
         waiting = [issue for issue in waiting if issue.accept_cycle is None]
         while len(waiting) < depth:
-            scope = rng.choice((Scope.WG, Scope.DEVICE))
+            scope = rng.choice(scopes)
             waiting.append(env.submit(cu, load(rng.choice(warps), rng.choice(lines), scope=scope)))
             if issued is not None:
                 issued.append(waiting[-1])
@@ -1483,27 +1487,28 @@ class FenceLatency:
 
         done = test.responses.cycle(release)
         acked = max(test.responses.cycle(issue) for issue in stores)
+        reference = max(acked, release.accept_cycle)
         if done < acked:
             test.fail(f"cu {cu} warp {warp}: release fence answered at cycle {done}, store at {acked}")
-        elif acked < release.accept_cycle:
-            self.idle += 1
-        elif not all(self.granted_by(issue, acked) for issue in older):
+        elif not all(self.granted_by(issue, reference) for issue in older):
             # An older load still queued for its bank may hold the release
             self.excluded += 1
         else:
-            self.delays[done - acked] += 1
+            self.idle += acked < release.accept_cycle
+            self.delays[done - reference] += 1
 
     def report(self, name):
         log = self.test.env.dut._log
         counted = sum(self.delays.values())
         worst = max(self.delays) if self.delays else None
         verdict = "PASS" if worst is not None and worst <= FENCE_LATENCY_LIMIT else "MISS"
-        log.info("%s: release fence completion after the last older store acknowledgment, worst %s cycles over "
-                 "%d trials (requirement at most %d cycles) %s", name, worst, counted, FENCE_LATENCY_LIMIT, verdict)
+        log.info("%s: release fence completion after the later of its acceptance and its last older store "
+                 "acknowledgment, worst %s cycles over %d trials (requirement at most %d cycles) %s", name, worst,
+                 counted, FENCE_LATENCY_LIMIT, verdict)
         log.info("  cycles: %s", ", ".join(f"{delay}: {count}" for delay, count in sorted(self.delays.items())))
-        log.info("  not counted: %d with an older load not known to be taken by its bank by the last "
-                 "acknowledgment, %d with every store acknowledged before the fence was accepted",
-                 self.excluded, self.idle)
+        log.info("  counted from the acceptance: %d with every store acknowledged before the fence was accepted",
+                 self.idle)
+        log.info("  not counted: %d with an older load not known to be taken by its bank by then", self.excluded)
         return counted, worst
 
 
@@ -1564,190 +1569,127 @@ async def test_dr04_fence_latency_with_pending_load(dut):
 
 
 
-# Release fences of several warps finishing together
+# Release fences of several warps of one CU
 
 
-async def rival_fences(env, cu, warps, stop, issued):
-    """Release fences without older stores, back to back from each warp, so that answers of
-    other warps keep the fence slot busy."""
+class FenceLoops:
+    """Release fences of several warps of every CU, each after one to three device stores of
+    its own warp, while other warps keep the response ports busy with loads. Every release
+    fence counts from the later of its acceptance and its last older acknowledgment."""
 
-    async def repeat(warp):
-        while not stop.is_set():
-            issue = env.submit(cu, fence(warp, Sem.RELEASE, Scope.DEVICE))
-            issued.append(issue)
-            await answer(issue, "rival release fence")
-
-    tasks = [cocotb.start_soon(repeat(warp)) for warp in warps]
-    for task in tasks:
-        await task
-
-
-class FenceBursts:
-    """Release fences of several warps of one CU whose last older acknowledgments come back in
-    neighbouring cycles. Trials are grouped by the other traffic of the CU and by what the fence
-    waited for after its acknowledgment, as far as the ports tell."""
-
-    WAITS = ("own pick", "pick behind another warp's", "fence still on its way")
+    REFERENCES = ("acknowledgment", "acceptance")
 
     def __init__(self, test, targets):
         self.test = test
         self.targets = targets
-        self.delays = {}
-        self.worst = {}
-        self.busy = Counter()
-        self.span = Counter()
-        self.rivals = Counter()
-        self.idle = 0
-        self.neighbours = 0
+        self.trials = []
+        self.delays = {reference: Counter() for reference in self.REFERENCES}
+        self.ahead = Counter()
+        self.unexplained = []
+        self.repeated = []
+        self.worst = None
+        self.round_trip = None
         self.contended = 0
 
-    def _stores(self, warp, bank):
-        test = self.test
-        rng = test.rng
-        stores = []
-        for _ in range(rng.randint(1, 3)):
-            line = rng.choice(self.targets[bank if bank is not None else rng.randrange(N_BANK)])
-            word = Word(line, rng.randrange(LINE_BYTES // WORD_BYTES) * WORD_BYTES)
-            stores.append(word_store(warp, word, test.nonces.next(), rng.choice(SCOPES)))
-        return stores
-
-    def _order(self, plans):
-        """Requests of every warp in one submission order, each fence after its own stores."""
-        rng = self.test.rng
-        order = rng.choice(BURST_ORDERS)
-        if order == "stores first":
-            stores = [req for stores, _ in plans for req in stores]
-            rng.shuffle(stores)
-            fences = [release for _, release in plans]
-            rng.shuffle(fences)
-            return stores + fences
-        if order == "warp by warp":
-            return [req for stores, release in plans for req in stores + [release]]
-        pending = [stores + [release] for stores, release in plans]
-        requests = []
-        while pending:
-            queue = rng.choice(pending)
-            requests.append(queue.pop(0))
-            if not queue:
-                pending.remove(queue)
-        return requests
-
-    def _wait(self, cu, release, acked, done, accepted, answers):
-        """What the fence waited for after its last acknowledgment left the port at cycle acked.
-        Its table picks it in the next cycle at the earliest, and that answer is on the port two
-        cycles later, so an answer of another warp seen from then on was picked ahead of it."""
-        # A fence accepted in the last four cycles, or with requests waiting at the port behind
-        # it, may still be in the tile's request queue when its acknowledgment leaves
-        lead = acked - release.accept_cycle
-        later = sum(release.accept_cycle < cycle <= acked for cycle in accepted)
-        queued = later < REQUEST_QUEUE_BEATS and self.test.watch.stalled(cu, release.accept_cycle + 1, acked)
-        if lead < 4 or queued:
-            return "fence still on its way", []
-        ahead = [cycle for cycle in answers if acked + 3 <= cycle < done]
-        return ("pick behind another warp's" if ahead else "own pick"), ahead
-
-    async def burst(self, cu, traffic, background, delay):
+    async def warp_loop(self, cu, warp, stop, late_share):
         test = self.test
         env = test.env
         rng = test.rng
-        await env.cycles(delay)
-        busy_before = test.watch.busy[cu]
-        start = env.cycle
-        warps = rng.sample(range(RIVAL_WARPS[0]), rng.randint(*BURST_WARPS))
-        bank = rng.randrange(N_BANK) if rng.random() < 0.5 else None
-        plans = [(self._stores(warp, bank), fence(warp, Sem.RELEASE, Scope.DEVICE)) for warp in warps]
+        while not stop.is_set():
+            await env.cycles(rng.randint(*FENCE_IDLE))
+            stores = []
+            for _ in range(rng.randint(*FENCE_STORES)):
+                word = Word(rng.choice(self.targets), rng.randrange(LINE_BYTES // WORD_BYTES) * WORD_BYTES)
+                stores.append(env.submit(cu, word_store(warp, word, test.nonces.next(), Scope.DEVICE)))
+            if rng.random() < late_share:
+                await env.cycles(rng.randint(*LATE_FENCE_DELAY))
+            release = env.submit(cu, fence(warp, Sem.RELEASE, Scope.DEVICE))
+            await answer(release, "release fence")
+            for issue in stores:
+                await answer(issue, "older store")
+            self.trials.append((cu, warp, release, stores))
 
-        # Some fences go in late, around the time the acknowledgments come back
-        late = sorted((rng.randint(*LATE_FENCE_DELAY), index) for index in range(len(plans))
-                      if rng.random() < LATE_FENCE_SHARE)
-        held = {id(plans[index][1]) for _, index in late}
-        issues = {id(req): env.submit(cu, req) for req in self._order(plans) if id(req) not in held}
-        waited = 0
-        for cycles, index in late:
-            await env.cycles(cycles - waited)
-            waited = cycles
-            release = plans[index][1]
-            issues[id(release)] = env.submit(cu, release)
-        for stores, release in plans:
-            await answer(issues[id(release)], "release fence")
-            for req in stores:
-                await answer(issues[id(req)], "older store")
-        self.busy[traffic] += test.watch.busy[cu] - busy_before
-        self.span[traffic] += env.cycle - start
-
-        # Answer and last older acknowledgment of every fence
-        finished = []
-        for stores, release in plans:
-            acked = max(test.responses.cycle(issues[id(req)]) for req in stores)
-            finished.append((issues[id(release)], acked))
-        others = [issue for issue in background if issue.accept_cycle is not None]
-        accepted = [issue.accept_cycle for issue in list(issues.values()) + others]
-        fences = [release for release, _ in finished] + [issue for issue in others if issue.req.op == Op.FENCE]
-        answered = {id(issue): test.responses.cycle(issue) for issue in fences}
-        acks = [acked for _, acked in finished]
-        for issue in others:
-            if issue.req.op == Op.FENCE and answered[id(issue)] is not None:
-                self.rivals[answered[id(issue)] - issue.accept_cycle] += 1
-
-        for release, acked in finished:
-            warp = release.req.warp
-            done = answered[id(release)]
-            if done < acked:
+    def evaluate(self):
+        """Latency of every fence, and whether the answers of other warps that went out on the
+        port while it waited explain it."""
+        test = self.test
+        answers = [[] for _ in range(N_CU)]
+        for cu, warp, release, _ in self.trials:
+            answers[cu].append((test.responses.cycle(release), warp))
+        for cycles in answers:
+            cycles.sort()
+        for cu, warp, release, stores in self.trials:
+            accepted = release.accept_cycle
+            done = test.responses.cycle(release)
+            acked = max(test.responses.cycle(issue) for issue in stores)
+            trip = min(test.responses.cycle(issue) - issue.accept_cycle for issue in stores)
+            self.round_trip = trip if self.round_trip is None else min(self.round_trip, trip)
+            if done <= acked:
                 test.fail(f"cu {cu} warp {warp}: release fence answered at cycle {done}, store at {acked}")
                 continue
-            if acked < release.accept_cycle:
-                self.idle += 1
-                continue
-            answers = [cycle for key, cycle in answered.items() if key != id(release) and cycle is not None]
-            wait, ahead = self._wait(cu, release, acked, done, accepted, answers)
-            self.neighbours += sum(abs(other - acked) <= 1 for other in acks) > 1
-            self.contended += any(acked < cycle < done for cycle in answers)
-            self.delays.setdefault((traffic, wait), Counter())[done - acked] += 1
-            worst = self.worst.get(wait)
-            if worst is None or done - acked > worst[0]:
-                self.worst[wait] = (done - acked, cu, warp, release.accept_cycle, acked, done, traffic, ahead)
+            reference = max(accepted, acked)
+            latency = done - reference
+            lead = max(FENCE_ACK_LEAD, accepted + FENCE_TAKE_LEAD - reference)
+            window = answers[cu][bisect_left(answers[cu], (reference + lead + 1,)):bisect_left(answers[cu], (done,))]
+            ahead = len(window)
+            limit = fence_limit(lead, ahead)
+            kind = "acknowledgment" if acked > accepted else "acceptance"
+            self.delays[kind][latency] += 1
+            self.ahead[ahead] += 1
+            self.contended += ahead > 0
+            trial = (latency, cu, warp, accepted, acked, done, ahead, limit)
+            if latency > limit:
+                self.unexplained.append(trial)
+            if len({other for _, other in window}) < ahead:
+                self.repeated.append(trial)
+            if self.worst is None or latency > self.worst[0]:
+                self.worst = trial
 
-    def counted(self, traffic=None, wait=None):
-        return sum(sum(delays.values()) for (kind, why), delays in self.delays.items()
-                   if traffic in (None, kind) and wait in (None, why))
+    def counted(self):
+        return sum(sum(delays.values()) for delays in self.delays.values())
 
-    def worst_delay(self):
-        return max((worst[0] for worst in self.worst.values()), default=None)
+    def over(self, limit):
+        return sum(count for delays in self.delays.values() for delay, count in delays.items() if delay > limit)
 
     def report(self, name):
         log = self.test.env.dut._log
-        worst = self.worst_delay()
+        worst = self.worst[0] if self.worst else None
         verdict = "PASS" if worst is not None and worst <= FENCE_LATENCY_LIMIT else "MISS"
-        log.info("%s: release fence completion after the last older store acknowledgment, worst %s cycles over "
-                 "%d trials (requirement at most %d cycles) %s", name, worst, self.counted(), FENCE_LATENCY_LIMIT,
-                 verdict)
-        for traffic in BURST_TRAFFIC:
-            busy = 100.0 * self.busy[traffic] / max(1, self.span[traffic])
-            log.info("  other traffic %s, CU response port busy %.0f%%:", traffic, busy)
-            for wait in self.WAITS:
-                delays = self.delays.get((traffic, wait), Counter())
-                log.info("    %s: %d trials, cycles %s", wait, sum(delays.values()),
-                         ", ".join(f"{delay}: {count}" for delay, count in sorted(delays.items())) or "none")
-        for wait in self.WAITS:
-            delays = Counter()
-            for (_, why), counts in self.delays.items():
-                if why == wait:
-                    delays.update(counts)
-            log.info("  any traffic, %s: %d trials, cycles %s", wait, sum(delays.values()),
+        log.info("%s: release fence answer after the later of its acceptance and its last older acknowledgment, "
+                 "worst %s cycles over %d fences, %d above %d cycles (requirement at most %d cycles) %s, bound %d",
+                 name, worst, self.counted(), self.over(FENCE_LATENCY_LIMIT), FENCE_LATENCY_LIMIT,
+                 FENCE_LATENCY_LIMIT, verdict, FENCE_LATENCY_BOUND)
+        for reference in self.REFERENCES:
+            delays = self.delays[reference]
+            log.info("  counted from the %s: %d fences, cycles %s", reference, sum(delays.values()),
                      ", ".join(f"{delay}: {count}" for delay, count in sorted(delays.items())) or "none")
-        log.info("  last acknowledgment within a cycle of another warp's: %d trials", self.neighbours)
-        log.info("  answer of another warp between the acknowledgment and the fence's answer: %d trials",
-                 self.contended)
-        log.info("  release fences without older stores, acceptance to answer: cycles %s",
-                 ", ".join(f"{delay}: {count}" for delay, count in sorted(self.rivals.items())))
-        log.info("  not counted: %d with every store acknowledged before the fence was accepted", self.idle)
-        for wait in self.WAITS:
-            if wait in self.worst:
-                delay, cu, warp, accepted, acked, done, traffic, ahead = self.worst[wait]
-                log.info("  worst %s: %d cycles, cu %d warp %d, fence accepted at cycle %d, acknowledgment at %d, "
-                         "answer at %d, other traffic %s, answers of other warps ahead of it at %s", wait, delay, cu,
-                         warp, accepted, acked, done, traffic, ", ".join(map(str, sorted(ahead))) or "none")
+        log.info("  answers of other warps ahead: %s",
+                 ", ".join(f"{ahead}: {count}" for ahead, count in sorted(self.ahead.items())))
+        log.info("  shortest store round trip %s cycles", self.round_trip)
+        if self.worst:
+            latency, cu, warp, accepted, acked, done, ahead, limit = self.worst
+            log.info("  worst: %d cycles, cu %d warp %d, accepted at cycle %d, last older acknowledgment at %d, "
+                     "answered at %d, %d answers of other warps ahead", latency, cu, warp, accepted, acked, done,
+                     ahead)
+        for latency, cu, warp, accepted, acked, done, ahead, limit in self.unexplained[:20]:
+            log.info("  not explained: %d cycles (at most %d with %d answers ahead), cu %d warp %d, accepted at "
+                     "cycle %d, acknowledgment at %d, answered at %d", latency, limit, ahead, cu, warp, accepted,
+                     acked, done)
         return worst
+
+
+def fence_limit(lead, ahead):
+    """Latest answer of a release fence after its reference cycle when `ahead` answers of other
+    warps go out on the port before it. The fence can be picked `lead` cycles after its
+    reference. Every answer, its own included, takes a slot cycle, the slot gives way for a cycle
+    after two answers in a row, and the CU sees an answer a cycle after its slot cycle."""
+    answers = ahead + 1
+    return lead + answers + (answers + 1) // 2
+
+
+# Worst case of these warps: a fence accepted after its last older acknowledgment that waits
+# for one answer of each other releasing warp of its CU (21 cycles)
+FENCE_LATENCY_BOUND = fence_limit(FENCE_TAKE_LEAD, len(FENCE_WARPS) - 1)
 
 
 @cocotb.test()
@@ -1760,47 +1702,55 @@ async def test_target_fence_latency_warps(dut):
     resident = [line for bank in range(N_BANK) for line in test.lines.take(bank, 16)]
     await warm(env, resident)
     await warm(env, resident, scope=Scope.WG)
-    targets = {bank: test.lines.take(bank, 8) for bank in range(N_BANK)}
-    await warm(env, [line for lines in targets.values() for line in lines])
+    targets = [line for bank in range(N_BANK) for line in test.lines.take(bank, 8)]
+    await warm(env, targets)
 
-    # Every round runs one burst on each CU, with a random kind of other traffic
-    figure = FenceBursts(test, targets)
-    for _ in range(BURST_ROUNDS):
+    figure = FenceLoops(test, targets)
+    busy_before = list(test.watch.busy)
+    span = 0
+    for cycles, late_share in FENCE_PHASES:
         stop = Event()
-        streams = []
-        bursts = []
-        for cu in range(N_CU):
-            traffic = rng.choice(BURST_TRAFFIC)
-            background = []
-            if "loads" in traffic:
-                streams.append(cocotb.start_soon(stream_loads(env, rng, cu, resident, range(40, 48), stop, depth=4,
-                                                              issued=background)))
-            if "fences" in traffic:
-                warps = rng.sample(RIVAL_WARPS, rng.randint(3, 6))
-                streams.append(cocotb.start_soon(rival_fences(env, cu, warps, stop, background)))
-            delay = 0 if traffic == "none" else rng.randint(5, 20)
-            bursts.append(cocotb.start_soon(figure.burst(cu, traffic, background, delay)))
-        for burst in bursts:
-            await burst
+        streams = [cocotb.start_soon(stream_loads(env, rng, cu, resident, LOAD_WARPS, stop, depth=LOAD_DEPTH,
+                                                  scopes=(Scope.DEVICE,)))
+                   for cu in range(N_CU)]
+        loops = [cocotb.start_soon(figure.warp_loop(cu, warp, stop, late_share))
+                 for cu in range(N_CU) for warp in FENCE_WARPS]
+        start = env.cycle
+        await env.cycles(cycles)
         stop.set()
-        for stream in streams:
-            await stream
+        for task in loops + streams:
+            await task
+        span += env.cycle - start
         await env.drain()
+    busy = [100.0 * (after - before) / span for before, after in zip(busy_before, test.watch.busy)]
     await env.finish()
 
+    figure.evaluate()
+    dut._log.info("%s: CU response ports busy %s%% of %d cycles", name, ", ".join(f"{value:.0f}" for value in busy),
+                  span)
     worst = figure.report(name)
     test.report(name)
     if worst is not None and figure.counted() >= MIN_COUNTED:
         record_figure("Release fence latency, several warps of one CU (worst)", worst, FENCE_LATENCY_LIMIT,
                       "cycles", bound="at most")
-    assert figure.counted() >= MIN_COUNTED, f"{name}: only {figure.counted()} trials could be counted"
-    # Other warps' answers on the port while a fence waits show that the bursts contend for the slot,
-    # whether the fence's pick came behind them or went ahead of fences still waiting
+    assert figure.counted() >= MIN_COUNTED, f"{name}: only {figure.counted()} fences could be counted"
+    assert min(busy) >= STREAM_BUSY, f"{name}: response traffic did not stream on every port ({min(busy):.0f}% busy)"
     assert figure.contended >= MIN_CONTENDED, (
-        f"{name}: only {figure.contended} fences saw an answer of another warp between their last older "
-        f"acknowledgment and their own answer")
-    wait, (delay, cu, warp, accepted, acked, done, traffic, _) = max(figure.worst.items(), key=lambda item: item[1][0])
-    assert delay <= FENCE_LATENCY_LIMIT, (
-        f"{name}: cu {cu} warp {warp} release fence accepted at cycle {accepted} answered at cycle {done}, "
-        f"{delay} cycles after its last older store acknowledgment at cycle {acked} ({wait}, other traffic "
-        f"{traffic}), the limit is {FENCE_LATENCY_LIMIT}")
+        f"{name}: only {figure.contended} fences saw an answer of another warp go out ahead of them")
+    # The bound counts one answer of each other releasing warp, because a warp needs a store's round
+    # trip before its next fence
+    assert not figure.repeated, (
+        f"{name}: {len(figure.repeated)} release fences saw two answers of one warp go out ahead of them, "
+        f"the first {figure.repeated[0]}")
+    assert not figure.unexplained, (
+        f"{name}: {len(figure.unexplained)} release fences waited longer than the answers ahead of them explain, "
+        f"the first {figure.unexplained[0]} as (cycles, cu, warp, accepted, acknowledged, answered, answers "
+        f"ahead, limit)")
+    latency, cu, warp, accepted, acked, done, ahead, _ = figure.worst
+    where = (f"cu {cu} warp {warp}, accepted at cycle {accepted}, last older acknowledgment at cycle {acked}, "
+             f"answered at cycle {done}, {ahead} answers of other warps ahead")
+    assert latency <= FENCE_LATENCY_BOUND, (
+        f"release fence latency above its bound: worst {latency} cycles, bound {FENCE_LATENCY_BOUND} ({where})")
+    assert latency <= FENCE_LATENCY_LIMIT, (
+        f"release fence latency target missed: worst {latency} cycles, target {FENCE_LATENCY_LIMIT}, "
+        f"{figure.over(FENCE_LATENCY_LIMIT)} of {figure.counted()} fences above it ({where})")

@@ -33,12 +33,9 @@ def other_warp(warp):
 
 
 def fence_latency(fence, stores):
-    """Cycles from the last older acknowledgment to the fence response, or None
-    when the fence did not wait for it."""
-    last_ack = max(store.done for store in stores)
-    if last_ack <= fence.accepted + 3:
-        return None
-    return fence.done - last_ack
+    """Cycles to the fence response from the later of its acceptance and its
+    last older acknowledgment."""
+    return fence.done - max([fence.accepted] + [store.done for store in stores])
 
 
 @cocotb.test()
@@ -89,7 +86,7 @@ async def test_release_behind_stuck_store(dut):
     assert release.sent > stuck.done
     assert fence.done > other.done
     latency = fence_latency(fence, [other])
-    assert latency is not None and latency <= FENCE_TARGET, f"fence latency {latency}"
+    assert latency <= FENCE_TARGET, f"fence latency {latency}"
 
     waited = max(fence.done - fence.accepted, release.sent - release.accepted)
     dut._log.info("longest release wait reported %d, measured at the ports %d",
@@ -307,8 +304,8 @@ async def test_parked_stalls(dut):
 
 @cocotb.test()
 async def test_fence_latency(dut):
-    """Device release fences against their last older acknowledgment while hit data
-    streams on the same CU port."""
+    """Device release fences against the later of their acceptance and their last
+    older acknowledgment while hit data streams on the same CU port."""
     env = await start(dut, latency=(12, 30), gap_prob=0.0)
     resident = [0x500 + index for index in range(16)]
     for line in resident:
@@ -317,6 +314,7 @@ async def test_fence_latency(dut):
 
     rng = env.rng
     measured = []
+    waited = 0
     for _ in range(30):
         stores = [env.store(rng.choice(lines_in_bank(rng.randrange(4), 6, base=0x2000)), 0b0001,
                             key=key(env, 0)) for _ in range(rng.randrange(1, 4))]
@@ -324,12 +322,12 @@ async def test_fence_latency(dut):
         for _ in range(12):
             env.load(rng.choice(resident), 0b1111, key=env.free_key(warp=other_warp(rng.randrange(8, 40))))
         await env.run()
-        latency = fence_latency(fence, stores)
-        if latency is not None:
-            measured.append(latency)
-    dut._log.info("fence latency after the last older acknowledgment: %s cycles (%d fences), "
-                  "target %d", sorted(set(measured)), len(measured), FENCE_TARGET)
-    assert measured, "no fence waited for its stores"
+        measured.append(fence_latency(fence, stores))
+        waited += max(store.done for store in stores) > fence.accepted
+    dut._log.info("fence latency after the later of acceptance and the last older acknowledgment: "
+                  "%s cycles (%d fences, %d waited for a store), target %d", sorted(set(measured)),
+                  len(measured), waited, FENCE_TARGET)
+    assert waited, "no fence waited for its stores"
     assert max(measured) <= FENCE_TARGET, f"fence latency {max(measured)} over the target"
     assert all(req.op != OP_LOAD or req.done for req in env.history[0])
 
