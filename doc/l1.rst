@@ -88,69 +88,76 @@ stays low in reset and until ``i_init_done`` has been seen. Checked requests
 then pass the scope engine, which forwards relaxed accesses in the same cycle
 with their warp's epoch.
 
-A well-formed fence goes into a one-entry fence register instead of the
-queue when the register is free, or is being taken by the scope engine in
-the same cycle. The register marks the queue entries of the fence's own warp
-(``own_r``) as it is written. Once those have left, it is offered to the
-scope engine ahead of the queue head, though never between the two beats of
-a store, and the engine takes a fence whether or not the pipeline is ready.
-A fence therefore passes queued requests of other warps, which the CU
-contract allows, and never a request of its own warp. Without the register a
-fence could wait in the queue behind loads of other warps that are held back
-for room in the line buffer while load data fills the CU port. A fence that
-finds the register busy takes the queue.
+A well-formed fence goes into one of five fence registers instead of the
+queue, the lowest free one. Each register marks the queue entries of its
+fence's own warp (``own_r``) as it is written. Once those have left, the
+fence can be offered to the scope engine ahead of the queue head, though
+never between the two beats of a store, and the engine takes a fence whether
+or not the pipeline is ready. Of the fences that can be offered, the oldest
+goes first, and an offered fence stays on offer until it is taken. A fence
+therefore passes queued requests of other warps, which the CU contract
+allows, and never a request of its own warp. Without the registers a fence
+could wait in the queue behind loads of other warps that are held back for
+room in the line buffer or in the crossbar request queue.
+
+Five registers are enough for a fence never to wait in the queue as long as
+the engine takes every fence offered and no store is split between P1 and
+the queue head. At most three fences wait for requests of their own warps,
+one for each queue entry. The others can be offered, and at most two of them
+wait at a time, because while a fence is offered nothing leaves the queue,
+so only a new fence joins them, and one leaves in every cycle. A fence that
+finds every register full takes the queue, and it leaves the queue only as
+its head. A fence with nothing of its warp queued waits for at most one
+older fence, so it reaches the engine one or two cycles after its
+acceptance.
 
 Fences arriving back to back could keep the queue head waiting, so
 ``pass_r`` counts the fences taken while the head waits, and after
-``N_WARP`` of them the register is not refilled until the head has left.
-Because a fence that is not written into the register can always go into the
-queue, ``o_cu_req_ready`` still depends on the queue alone. Every accepted
-beat is written into the free entry at the queue tail, and only a push keeps
-it, so the choice between the register and the queue, which depends on the
-engine's ready, does not reach the queue's write enable. The multiplexer in
-front of the request output has a registered select (``fence_out_r``) and
-covers only the fields a fence uses: warp, tag, opcode, scope, semantic, half
-and last.
+``N_WARP`` of them no register is refilled until the head has left. At most
+``N_WARP + 5`` fences pass a head. Because a fence that finds no register
+can always go into the queue, ``o_cu_req_ready`` still depends on the queue
+alone. Every accepted beat is written into the free entry at the queue tail,
+and only a push keeps it, so the choice between the registers and the
+queue, which depends on the engine's ready, does not reach the queue's
+write enable. The multiplexers in front of the request output have
+registered selects (``fence_out_r``, ``fence_sel_r``) and cover only the
+fields a fence uses: warp, tag, opcode, scope, semantic, half and last. The
+choice of the next fence is computed for both outcomes of a pop of the queue
+head, so the engine's ready, which comes late in the cycle, only selects
+between the fence on offer and the two results.
 
-A fence that takes the queue leaves it only as the queue head, and the
-register goes on taking fences accepted after it, up to the ``pass_r``
-limit. Such a fence can reach the scope engine two or more cycles after its last older
-acknowledgment, too late for the express pick (Scope engine note, Fences).
-For example, while the register holds a fence whose warp still has a store
-queued, a fence of another warp finds no room (``fence_room`` low) and is
-queued. Fences accepted after it and a store that waits for the pipeline can
-keep it there until three cycles after its acknowledgment, and it answers in
-six cycles (``test_target_fence_latency_warps``, ``make test``). A fence in
-the register also waits while P1 holds the first beat of a two-beat store
-for a full crossbar request queue and the second beat is at the queue head,
-for as long as the bank takes nothing. This case is given in the design
-review (Review of the later changes), and no test measures it.
+A fence in a register waits while P1 holds the first beat of a two-beat
+store for a full crossbar request queue and the second beat is at the queue
+head, for as long as the bank takes nothing. This case is given in the
+design review (Review of the later changes), and no test measures it.
 
-.. list-table:: Fence register of ``rl_l1_check``
+.. list-table:: Fence registers of ``rl_l1_check``
    :header-rows: 1
 
    * - Register
      - Meaning
    * - ``fence_valid_r``
-     - A fence waits in the register
-   * - ``fence_out_r``
-     - The register is offered this cycle: a fence waits, no entry of its
-       warp is queued, and no store is between its beats
+     - A fence waits in the register, one bit per register
    * - ``fence_warp_r``, ``fence_tag_r``, ``fence_scope_r``, ``fence_sem_r``
-     - The fence
+     - The fence of each register
    * - ``own_r``
-     - Queue entries of the fence's warp, one bit per entry
+     - Queue entries of each fence's warp, one bit per entry
+   * - ``fence_older_r``
+     - Age order of the fences, one bit per pair of registers
+   * - ``fence_out_r``, ``fence_sel_r``
+     - A fence is offered this cycle, and its register
    * - ``pass_r``
      - Fences taken while the queue head waited
    * - ``mid_store_r``
      - The first beat of a two-beat store has left the queue and its second
        beat has not
 
-The checker asserts that the marks match the queued requests of the fence's
-warp, that the register is offered only when none is queued and outside a
-store, that it is written only when free, that an offered fence and the queue
-head stay in place until taken, and that ``pass_r`` stays within its limit.
-The fence register can put a waiting queue head aside for a cycle, so the
+The checker asserts that the marks match the queued requests of each
+fence's warp, that no two registers hold fences of one warp, that a fence is
+offered only when none of its warp is queued and outside a store, that a
+register is written only when free, that an offered fence and the queue head
+stay in place until taken, and that ``pass_r`` stays within its limit.
+The fence registers can put a waiting queue head aside for a cycle, so the
 pipeline may see a request that was not taken disappear for a cycle. This is
 harmless, because P0 reads the tags again in every cycle a request is offered
 and keeps nothing of a request it has not taken.
@@ -277,15 +284,11 @@ in addition for its age limit. We let the slot win twice rather than once
 because a store acknowledgment is itself a crossbar beat, so the slot cannot be
 refused in the two cycles after it. The scope engine picks the fence whose
 last older acknowledgment has just left ahead of other warps' fences, so such
-a fence usually answers within the four-cycle target. The cases that take
-longer are listed in the scope engine note (Fences). Two of them involve the
-refusal, because a refused answer of another warp keeps the engine's answer
-register full and no fence is picked in that cycle. A fence that reaches the
-engine a cycle after its acknowledgment then answers in five cycles, and in
-the slowest trial a refusal fell between two express picks that the engine's
-fairness budget turned down, which led to 12 cycles. Both figures are from
-``test_target_fence_latency_warps`` (``make test``), which is listed as a
-known failure.
+a fence usually answers within the four-cycle target. A refused answer keeps
+the engine's answer register full, and no fence is picked in that cycle, so
+with several fences ready the slot sends at most two answers in three cycles
+while beats wait. The scope engine note (Fences) gives the bound on a
+fence's wait that follows from this.
 
 Requests that meet on one line
 ------------------------------

@@ -2,10 +2,10 @@
 // three-beat queue for the L1 pipeline, and every other request is answered
 // here with one error beat. The first beat of a two-beat store sits at the
 // queue tail, hidden from the pipeline, until its second beat has been checked,
-// and it is taken back out if either beat is bad. A fence goes into a
-// one-entry fence register instead when that is free. Once the requests of its
-// own warp have left the queue, the register is offered ahead of the queue
-// head, so the fence does not wait behind requests of other warps.
+// and it is taken back out if either beat is bad. A fence goes into one of
+// five fence registers instead. Once the requests of its own warp have left
+// the queue, the oldest such fence is offered ahead of the queue head, so a
+// fence does not wait behind requests of other warps.
 module rl_l1_check
   import rl_pkg::*;
 (
@@ -29,8 +29,14 @@ module rl_l1_check
   localparam int unsigned PTR_W = 2;
   localparam int unsigned CNT_W = 2;
   localparam int unsigned SECTOR_BYTES_W = 32;
+  // Up to DEPTH fences wait for queued requests of their own warps. While the
+  // engine takes every fence offered and no store is between its beats, at
+  // most two others wait to be offered, so a new fence finds a free register.
+  localparam int unsigned FENCE_REGS = DEPTH + 2;
+  localparam int unsigned FENCE_W = $clog2(FENCE_REGS);
   localparam int unsigned PASS_LIMIT = N_WARP;
-  localparam int unsigned PASS_W = $clog2(PASS_LIMIT + 1);
+  localparam int unsigned PASS_MAX = PASS_LIMIT + FENCE_REGS;
+  localparam int unsigned PASS_W = $clog2(PASS_MAX + 1);
 
   typedef enum logic [1:0] {
     PEND_NONE,
@@ -38,63 +44,78 @@ module rl_l1_check
     PEND_MALFORMED
   } pend_e;
 
-  cu_req_hdr_t                  hdr;
-  logic                         accept;
-  logic                         init_r;
+  cu_req_hdr_t                                  hdr;
+  logic                                         accept;
+  logic                                         init_r;
 
-  logic                         is_load;
-  logic                         is_store;
-  logic                         is_atomic;
-  logic                         is_fence;
-  logic                         bad_hdr;
-  logic                         bad_sem;
-  logic                         bad_aop;
-  logic                         bad_atomic;
-  logic                         bad_lanes;
-  logic                         bad_store_first;
-  logic                         bad_store_second;
-  logic        [BEAT_BYTES-1:0] lanes;
-  logic                         both_halves;
-  logic                         first_half;
+  logic                                         is_load;
+  logic                                         is_store;
+  logic                                         is_atomic;
+  logic                                         is_fence;
+  logic                                         bad_hdr;
+  logic                                         bad_sem;
+  logic                                         bad_aop;
+  logic                                         bad_atomic;
+  logic                                         bad_lanes;
+  logic                                         bad_store_first;
+  logic                                         bad_store_second;
+  logic        [BEAT_BYTES-1:0]                 lanes;
+  logic                                         both_halves;
+  logic                                         first_half;
 
-  pend_e                        pend_r;
-  pend_e                        pend_nxt;
-  logic                         push;
-  logic                         unpush;
-  logic                         pop;
-  logic                         wait_set;
-  logic                         rsp_now;
+  pend_e                                        pend_r;
+  pend_e                                        pend_nxt;
+  logic                                         push;
+  logic                                         unpush;
+  logic                                         pop;
+  logic                                         wait_set;
+  logic                                         rsp_now;
 
-  cu_req_t                      queue_r          [DEPTH];
-  logic        [     PTR_W-1:0] wr_ptr_r;
-  logic        [     PTR_W-1:0] rd_ptr_r;
-  logic        [     CNT_W-1:0] count_r;
-  logic                         tail_wait_r;
+  cu_req_t                                      queue_r          [DEPTH];
+  logic        [     PTR_W-1:0]                 wr_ptr_r;
+  logic        [     PTR_W-1:0]                 rd_ptr_r;
+  logic        [     CNT_W-1:0]                 count_r;
+  logic                                         tail_wait_r;
 
-  logic        [     DEPTH-1:0] occupied;
-  logic                         queue_valid;
-  cu_req_t                      head;
-  logic                         mid_store_r;
-  logic                         mid_store_nxt;
+  logic        [     DEPTH-1:0]                 occupied;
+  logic                                         queue_valid;
+  cu_req_t                                      head;
+  logic                                         mid_store_r;
+  logic                                         mid_store_nxt;
 
-  logic        [     DEPTH-1:0] own_r;
-  logic        [     DEPTH-1:0] own_nxt;
-  logic        [    PASS_W-1:0] pass_r;
-  logic                         fence_room;
-  logic                         fence_load;
-  logic                         fence_take;
-  logic                         fence_valid_r;
-  logic                         fence_valid_nxt;
-  logic                         fence_out_r;
-  logic        [    WARP_W-1:0] fence_warp_r;
-  logic        [     TAG_W-1:0] fence_tag_r;
-  logic        [           1:0] fence_scope_r;
-  logic        [           1:0] fence_sem_r;
+  logic        [FENCE_REGS-1:0][     DEPTH-1:0] own_r;
+  logic        [FENCE_REGS-1:0][     DEPTH-1:0] own_keep;
+  logic        [FENCE_REGS-1:0][     DEPTH-1:0] own_pop;
+  logic        [    PASS_W-1:0]                 pass_r;
+  logic                                         fence_room;
+  logic                                         fence_load;
+  logic                                         fence_take;
+  logic        [   FENCE_W-1:0]                 load_idx;
+  logic        [FENCE_REGS-1:0]                 fence_load_one;
+  logic        [FENCE_REGS-1:0]                 fence_held;
+  logic        [FENCE_REGS-1:0]                 fence_valid_r;
+  logic        [FENCE_REGS-1:0]                 fence_valid_nxt;
+  logic        [FENCE_REGS-1:0][FENCE_REGS-1:0] fence_older_r;
+  logic        [FENCE_REGS-1:0][FENCE_REGS-1:0] fence_older_nxt;
+  logic        [FENCE_REGS-1:0]                 offer_keep;
+  logic        [FENCE_REGS-1:0]                 offer_pop;
+  logic                                         any_keep;
+  logic                                         any_pop;
+  logic        [   FENCE_W-1:0]                 sel_keep;
+  logic        [   FENCE_W-1:0]                 sel_pop;
+  logic                                         fence_out_r;
+  logic                                         fence_out_nxt;
+  logic        [   FENCE_W-1:0]                 fence_sel_r;
+  logic        [   FENCE_W-1:0]                 fence_sel_nxt;
+  logic        [FENCE_REGS-1:0][    WARP_W-1:0] fence_warp_r;
+  logic        [FENCE_REGS-1:0][     TAG_W-1:0] fence_tag_r;
+  logic        [FENCE_REGS-1:0][           1:0] fence_scope_r;
+  logic        [FENCE_REGS-1:0][           1:0] fence_sem_r;
 
-  logic                         err_rsp_valid_r;
-  cu_rsp_t                      err_rsp_r;
-  logic                         err_valid_r;
-  err_evt_t                     err_r;
+  logic                                         err_rsp_valid_r;
+  cu_rsp_t                                      err_rsp_r;
+  logic                                         err_valid_r;
+  err_evt_t                                     err_r;
 
   function automatic logic [PTR_W-1:0] ptr_inc(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -216,46 +237,115 @@ module rl_l1_check
   assign o_cu_req_ready = i_rst_n && init_r && (count_r != CNT_W'(DEPTH))
                        && (!err_rsp_valid_r || i_err_rsp_ready);
 
-  // Towards the pipeline, the fence register ahead of the queue head. The
-  // select is a register, so the fence adds one multiplexer to the request
-  // path. The fence is never offered between the two beats of a store.
+  // Towards the pipeline, a fence register ahead of the queue head. The
+  // selects are registers, so the fence adds two multiplexers beside the
+  // queue read. A fence is never offered between the two beats of a store.
   assign head = queue_r[rd_ptr_r];
   assign queue_valid = (count_r != '0) && !(tail_wait_r && count_r == CNT_W'(1));
   assign o_req_valid = fence_out_r || queue_valid;
   assign pop = queue_valid && !fence_out_r && i_req_ready;
   assign fence_take = fence_out_r && i_req_ready;
 
-  // The register takes a new fence as the old one leaves. A queue head lets
-  // at most PASS_LIMIT fences go ahead of it, then the register is not
-  // refilled until the head has left.
-  assign fence_room = (!fence_valid_r || fence_take) && (pass_r != PASS_W'(PASS_LIMIT));
+  // The lowest free register takes a new fence. Once PASS_LIMIT fences went
+  // ahead of a queue head, none is refilled until the head has left, so at
+  // most PASS_MAX fences pass it.
+  always_comb begin
+    load_idx = '0;
+    for (int fence = FENCE_REGS - 1; fence >= 0; fence--) begin
+      if (!fence_valid_r[fence]) begin
+        load_idx = FENCE_W'(fence);
+      end
+    end
+  end
+
+  assign fence_room = (fence_valid_r != '1) && (pass_r < PASS_W'(PASS_LIMIT));
 
   always_comb begin
     o_req = head;
     if (fence_out_r) begin
-      o_req.hdr.warp  = fence_warp_r;
-      o_req.hdr.tag   = fence_tag_r;
+      o_req.hdr.warp  = fence_warp_r[fence_sel_r];
+      o_req.hdr.tag   = fence_tag_r[fence_sel_r];
       o_req.hdr.op    = OP_FENCE;
-      o_req.hdr.scope = fence_scope_r;
-      o_req.hdr.sem   = fence_sem_r;
+      o_req.hdr.scope = fence_scope_r[fence_sel_r];
+      o_req.hdr.sem   = fence_sem_r[fence_sel_r];
       o_req.half      = 1'b0;
       o_req.last      = 1'b1;
     end
   end
 
-  // Queue entries of the fence's own warp, which it must not pass
+  // Queue entries of each fence's own warp, which it must not pass, and the
+  // age order of the fences. A new fence is younger than every other.
   always_comb begin
-    mid_store_nxt   = pop ? !head.last : mid_store_r;
-    fence_valid_nxt = fence_load || (fence_valid_r && !fence_take);
-    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      if (fence_load) begin
-        own_nxt[entry] = occupied[entry] && (queue_r[entry].hdr.warp == hdr.warp);
-      end else begin
-        own_nxt[entry] = own_r[entry];
+    for (int unsigned fence = 0; fence < FENCE_REGS; fence++) begin
+      fence_load_one[fence] = fence_load && (load_idx == FENCE_W'(fence));
+      fence_held[fence] = fence_load_one[fence] || fence_valid_r[fence];
+      fence_valid_nxt[fence] = fence_held[fence] && !(fence_take && fence_sel_r == FENCE_W'(fence));
+      for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+        if (fence_load_one[fence]) begin
+          own_keep[fence][entry] = occupied[entry] && (queue_r[entry].hdr.warp == hdr.warp);
+        end else begin
+          own_keep[fence][entry] = own_r[fence][entry];
+        end
+        own_pop[fence][entry] = own_keep[fence][entry] && (PTR_W'(entry) != rd_ptr_r);
       end
-      if (pop && PTR_W'(entry) == rd_ptr_r) begin
-        own_nxt[entry] = 1'b0;
+      for (int unsigned other = 0; other < FENCE_REGS; other++) begin
+        if (fence_load_one[fence]) begin
+          fence_older_nxt[fence][other] = 1'b0;
+        end else if (fence_load_one[other]) begin
+          fence_older_nxt[fence][other] = 1'b1;
+        end else begin
+          fence_older_nxt[fence][other] = fence_older_r[fence][other];
+        end
       end
+    end
+  end
+
+  // Next fence to offer, oldest first, once without and once with a pop of
+  // the queue head. The engine's ready arrives late in the cycle, so it only
+  // chooses between the two results and the fence on offer.
+  always_comb begin
+    for (int unsigned fence = 0; fence < FENCE_REGS; fence++) begin
+      offer_keep[fence] = fence_held[fence] && (own_keep[fence] == '0)
+                       && !(fence_out_r && fence_sel_r == FENCE_W'(fence));
+      offer_pop[fence] = fence_held[fence] && (own_pop[fence] == '0);
+    end
+    any_keep = (offer_keep != '0);
+    any_pop  = (offer_pop != '0);
+    sel_keep = '0;
+    sel_pop  = '0;
+    for (int unsigned fence = 0; fence < FENCE_REGS; fence++) begin
+      logic first_keep;
+      logic first_pop;
+      first_keep = offer_keep[fence];
+      first_pop  = offer_pop[fence];
+      for (int unsigned other = 0; other < FENCE_REGS; other++) begin
+        if (fence_older_nxt[other][fence]) begin
+          first_keep &= !offer_keep[other];
+          first_pop &= !offer_pop[other];
+        end
+      end
+      if (first_keep) begin
+        sel_keep = FENCE_W'(fence);
+      end
+      if (first_pop) begin
+        sel_pop = FENCE_W'(fence);
+      end
+    end
+  end
+
+  // An offered fence stays on offer until taken, and nothing leaves the
+  // queue meanwhile
+  always_comb begin
+    mid_store_nxt = pop ? !head.last : mid_store_r;
+    if (fence_out_r) begin
+      fence_out_nxt = !fence_take || (any_keep && !mid_store_r);
+      fence_sel_nxt = fence_take ? sel_keep : fence_sel_r;
+    end else if (pop) begin
+      fence_out_nxt = any_pop && head.last;
+      fence_sel_nxt = sel_pop;
+    end else begin
+      fence_out_nxt = any_keep && !mid_store_r;
+      fence_sel_nxt = sel_keep;
     end
   end
 
@@ -268,8 +358,10 @@ module rl_l1_check
       count_r       <= '0;
       tail_wait_r   <= 1'b0;
       mid_store_r   <= 1'b0;
-      fence_valid_r <= 1'b0;
+      fence_valid_r <= '0;
+      fence_older_r <= '0;
       fence_out_r   <= 1'b0;
+      fence_sel_r   <= '0;
       own_r         <= '0;
       pass_r        <= '0;
     end else begin
@@ -277,8 +369,10 @@ module rl_l1_check
       pend_r        <= pend_nxt;
       mid_store_r   <= mid_store_nxt;
       fence_valid_r <= fence_valid_nxt;
-      fence_out_r   <= fence_valid_nxt && !mid_store_nxt && (own_nxt == '0);
-      own_r         <= own_nxt;
+      fence_older_r <= fence_older_nxt;
+      fence_out_r   <= fence_out_nxt;
+      fence_sel_r   <= fence_sel_nxt;
+      own_r         <= pop ? own_pop : own_keep;
       if (pop) begin
         pass_r <= '0;
       end else if (fence_take && queue_valid) begin
@@ -300,8 +394,8 @@ module rl_l1_check
   end
 
   // Every accepted beat is written into the free entry at the tail, and only
-  // a push keeps it there. This keeps the fence register's choice, which
-  // depends on the scope engine taking the old fence, off the write enable.
+  // a push keeps it there. This keeps the fence registers' choice, which
+  // depends on the scope engine taking an old fence, off the write enable.
   always_ff @(posedge i_clk) begin
     if (accept) begin
       queue_r[wr_ptr_r] <= i_cu_req;
@@ -310,10 +404,10 @@ module rl_l1_check
 
   always_ff @(posedge i_clk) begin
     if (fence_load) begin
-      fence_warp_r  <= hdr.warp;
-      fence_tag_r   <= hdr.tag;
-      fence_scope_r <= hdr.scope;
-      fence_sem_r   <= hdr.sem;
+      fence_warp_r[load_idx]  <= hdr.warp;
+      fence_tag_r[load_idx]   <= hdr.tag;
+      fence_scope_r[load_idx] <= hdr.scope;
+      fence_sem_r[load_idx]   <= hdr.sem;
     end
   end
 
@@ -379,14 +473,27 @@ module rl_l1_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsp_now && push))
   else $error("rl_l1_check: request both queued and answered with an error");
 
-  // Fence register
-  logic fence_warp_queued;
+  // Fence registers
+  logic [FENCE_REGS-1:0] fence_warp_queued;
+  logic [FENCE_REGS-1:0] own_wrong;
+  logic [FENCE_REGS-1:0] fence_ready_now;
+  logic                  fence_same_warp;
 
   always_comb begin
-    fence_warp_queued = 1'b0;
-    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      if (occupied[entry] && queue_r[entry].hdr.warp == fence_warp_r) begin
-        fence_warp_queued = 1'b1;
+    fence_same_warp = 1'b0;
+    for (int unsigned fence = 0; fence < FENCE_REGS; fence++) begin
+      fence_warp_queued[fence] = 1'b0;
+      for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+        if (occupied[entry] && queue_r[entry].hdr.warp == fence_warp_r[fence]) begin
+          fence_warp_queued[fence] = 1'b1;
+        end
+      end
+      own_wrong[fence] = fence_valid_r[fence] && ((own_r[fence] != '0) != fence_warp_queued[fence]);
+      fence_ready_now[fence] = fence_valid_r[fence] && (own_r[fence] == '0);
+      for (int unsigned other = fence + 1; other < FENCE_REGS; other++) begin
+        if (fence_valid_r[fence] && fence_valid_r[other] && fence_warp_r[fence] == fence_warp_r[other]) begin
+          fence_same_warp = 1'b1;
+        end
       end
     end
   end
@@ -394,25 +501,31 @@ module rl_l1_check
   // The CU sends nothing of a warp behind its fence, so the marked entries
   // are exactly the queued requests of the fence's warp
   a_fence_own :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fence_valid_r |-> (own_r != '0) == fence_warp_queued)
-  else $error("rl_l1_check: own-warp marks of the fence register out of step with the queue");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_wrong == '0)
+  else $error("rl_l1_check: own-warp marks of a fence register out of step with the queue");
+
+  a_fence_one_per_warp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fence_same_warp)
+  else $error("rl_l1_check: two fences of one warp in the fence registers");
 
   a_fence_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_out_r |-> !fence_warp_queued)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_out_r |-> !fence_warp_queued[fence_sel_r])
   else $error("rl_l1_check: fence offered while a request of its warp is queued");
 
   a_fence_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fence_load |-> (!fence_valid_r || fence_take) && !push)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_load |-> !fence_valid_r[load_idx] && !push)
   else $error("rl_l1_check: fence written over a waiting fence");
 
+
+
   a_fence_outside_store :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_out_r |-> fence_valid_r && !mid_store_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fence_out_r |-> fence_valid_r[fence_sel_r] && !mid_store_r)
   else $error("rl_l1_check: fence offered between the beats of a store");
 
   a_head_passes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_r <= PASS_W'(PASS_LIMIT))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fence_take && queue_valid |-> pass_r < PASS_W'(PASS_MAX))
   else $error("rl_l1_check: queue head passed by too many fences");
 
   a_fence_held :
@@ -430,7 +543,7 @@ module rl_l1_check
 
   a_fence_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fence_valid_r && !mid_store_r && (own_r == '0) |-> fence_out_r)
+    (fence_ready_now != '0) && !mid_store_r |-> fence_out_r)
   else $error("rl_l1_check: waiting fence not offered");
 `endif
 
