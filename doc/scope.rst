@@ -292,52 +292,58 @@ signal that gates the pick (the slot's ready, the error beat's valid and the
 answer register's valid) is a register, so the gate adds one AND to the pick
 and no cycle.
 
-The fence latency target counts from the cycle the last older acknowledgment
-is on the CU port. The counter is zero one cycle later, the fence is picked
-in that cycle by the express pick and registered, it takes the port in the
-next cycle, and the CU sees the answer in the cycle after that, three cycles
-after the acknowledgment. The acknowledgment took the port itself, so the
-slot cannot be refused in the cycle of the pick, and an answer held in the
-register then leaves and makes room. The fence's own answer is refused only
-when the slot sent answers in both cycles before it while a beat waited, and
-then the CU sees it four cycles after the acknowledgment. A fence that
-reaches the engine in the cycle after its acknowledgment is picked a cycle
-later and answers in four cycles. A fence whose older load is still queued
-in front of a busy bank waits for that load's grant, as the load-buffering
-rule requires.
+A fence that arrives with its conditions already met, while no fence in the
+table is ready, is answered without entering the table (``direct_go``,
+``direct_fire``). Its answer is loaded into the answer register in the cycle
+the engine takes it, which saves the cycle in the table. It passes no ready
+fence, so the round-robin pointer and the budget are left as they are. A
+system acquire fence always goes through the table, because it needs the
+generation advance.
 
-When several warps of a CU release together, a fence can miss the four
-cycles in the following cases. The cycles given are those of
-``test_target_fence_latency_warps`` (``make test``), whose trials are counted
-in the verification note (Fence latency of several warps).
+The latency of a release fence counts from the later of its acceptance and its
+last older acknowledgment. When the acknowledgment comes last, the counter is
+zero one cycle after the acknowledgment is on the CU port, the fence is picked
+in that cycle by the express pick, its answer takes the port in the next
+cycle, and the CU sees it in the cycle after that, three cycles after the
+acknowledgment. When the acceptance comes last, the request checker offers
+the fence to the engine in the next cycle, the direct pick loads its answer,
+and the CU sees it three cycles after the acceptance. A fence whose older
+load is still queued in front of a busy bank waits for that load's grant, as
+the load-buffering rule requires.
 
-* A fence that reaches the engine in the cycle after its acknowledgment has
-  no cycle to spare. It is not yet in the table when it arrives, so the
-  round robin can load another warp's answer into the answer register in
-  that cycle. If the slot refuses that answer in the next cycle, no fence is
-  picked then, and the express pick comes a cycle late (5 cycles). A refusal
-  of the fence's own answer costs the same cycle.
-* A late fence that meets another warp's zeroing acknowledgment in the same
-  cycle is not registered as the express warp. The other warp is picked
-  first, and the late fence follows by the round robin (5 cycles).
-* A fence that waited in the checker's queue (L1 tile note, Request path)
-  reaches the engine after ``zero_r`` has gone, so it is not registered as
-  the express warp and takes the round robin (6 cycles).
-* The budget refuses the jump in every cycle while a ready fence right below
-  the express warp has seen an answer since it became ready. In the slowest
-  trial, warp 11 had seen one (``reach_r`` 13 against express warp 12), so
-  the pick of warp 12 was refused twice, with a slot refusal between them.
-  A later acknowledgment of warp 20 then replaced warp 12 as the express
-  warp, and that pick moved the round-robin pointer past warp 12, which
-  waited for five rival fences (12 cycles). A jump to warp 12 would have let
-  warp 11 see ``N_WARP`` answers, so this case follows from the fairness
-  bound of ``N_WARP - 1`` answers and from the slot's refusal after two
-  wins.
+When fences of several warps of a CU are ready together, they wait for each
+other, and the four-cycle target cannot be met in general. The engine loads
+one answer a cycle, and the slot refuses an answer for one cycle after two
+wins in a row while a beat waits, so with the response port busy it sends at
+most two answers in three cycles. The CU, however, can hand over a fence in
+every cycle. For example, twelve fences accepted in twelve consecutive cycles,
+each after its stores were acknowledged, need twelve slot cycles while load
+data keeps a beat waiting. The last of them is answered at least eight cycles
+after its acceptance.
 
-The design review (Review of the later changes) finds one more case here,
-which no test measures. An error beat's turn can take the cycle of the
-express pick, after which the slot may refuse the fence's answer, and the CU
-then sees it five cycles after the acknowledgment.
+The wait is bounded by the answers of other warps that go out ahead of a
+fence. We call the later of its acceptance and its last older acknowledgment
+the fence's reference cycle. A fence can be picked one cycle after it when the
+acknowledgment came last, and at most three cycles after it when the
+acceptance came last: two to be picked from the table, and one more when the
+checker offers another warp's fence first (L1 tile note, Request path). From
+then on
+an answer is loaded in every cycle in which the answer register can take
+one, each answer takes one slot cycle, and at most one refused cycle follows
+every two answers. A fence whose pick can come ``lead`` cycles after its
+reference and that sees ``n`` answers of other warps go out ahead of it is
+therefore answered at most ``lead + (n + 1) + ceil((n + 1) / 2)`` cycles
+after its reference. An error beat of the checker takes a slot cycle between
+two answers and counts in ``n`` like an answer. The fairness bound limits
+``n`` to ``N_WARP``, the ``N_WARP - 1`` answers picked while the fence is
+ready and one already in the answer register. When only ``k`` warps of the
+CU release and each release fence follows a store of its own warp, ``n`` is
+at most ``k - 1``, because another warp needs a store's round trip through
+the L2 before its next fence is ready, and that takes longer than the wait.
+For twelve releasing warps the bound is 3 + 12 + 6 = 21 cycles.
+``test_target_fence_latency_warps`` (``make test``) checks both the formula
+and the 21 cycles for every fence, and its measured cases are given in the
+verification note (Fence latency of several warps).
 
 Parked releases
 ---------------
@@ -477,7 +483,9 @@ Timing and storage
 Checked requests reach the pipeline through a multiplexer and the port stall
 logic (a 48-way lookup of the parked line and a 33-bit compare). Zero
 detection of the 96 counters, the fence pick and the slot register fill one
-cycle. The parking register file is 128 rows of 602 bits behind
+cycle. The direct pick selects the arriving fence's zero flag and load record
+beside the port stall, and it adds one multiplexer behind the pick into the
+answer register. The parking register file is 128 rows of 602 bits behind
 ``rl_ram_1r1w``, which becomes 20 fakeregfile_64x64 macros in synthesis. The
 rest is in flops: about 1,350 for the load records, as many for the
 snapshots, 1,600 for the parked line addresses, 800 for the counters, 38
@@ -547,8 +555,8 @@ granted, and that no far acquire fence completes before those loads.
 
 All of these tests run in ``make unit-l1`` at the product's sizes and in
 ``make unit-l1-layout`` at the ``RL_LAYOUT`` sizes. ``test_fence_latency``
-fails when a fence that waited for its stores answers more than four cycles
-after its last older acknowledgment, which is the target.
+fails when a fence answers more than four cycles after the later of its
+acceptance and its last older acknowledgment, which is the target.
 
 The fairness tests take the highest warp of the build (47, or 7 at the
 ``RL_LAYOUT`` sizes) against warps 0 to 6, which keep releasing until well

@@ -166,6 +166,8 @@ module rl_scope
   logic    [        N_WARP-1:0]              sys_want;
   logic                                      fence_load;
   logic                                      fence_fire;
+  logic                                      direct_go;
+  logic                                      direct_fire;
   logic    [        WARP_W-1:0]              fence_pick;
   logic    [        N_WARP-1:0]              fence_after_r;
   logic    [        WARP_W-1:0]              rr_pick;
@@ -411,6 +413,17 @@ module rl_scope
     fence_pick = express_hit ? express_warp_r : rr_pick;
   end
 
+  // Direct pick. A fence that arrives with its conditions already met, while
+  // no fence in the table is ready, is answered without entering the table.
+  // It passes no ready fence, so the round robin and its budget are left as
+  // they are, and the fence saves the cycle it would spend in the table.
+  always_comb begin
+    direct_go = fence_take && (in_acq_kind != ACQ_SYSTEM)
+             && (!in_release || count_zero[in_row][epoch_r[in_row]])
+             && ((!in_release && in_acq_kind == ACQ_NONE) || (loads_clear[in_row] && !in_pipe));
+    direct_fire = direct_go && (fence_ready == '0) && fence_load;
+  end
+
   // Express pick. An acknowledgment that takes the old-epoch counter of a
   // waiting release fence to zero makes that warp the pick of the next cycle,
   // ahead of the round robin. The pick then moves the round-robin pointer to
@@ -429,7 +442,7 @@ module rl_scope
     ack_zero = count_dec && !count_same && (dec_value == '0);
     express_wait = ack_zero && fence_valid_r[ack_row] && fence_release_r[ack_row]
                 && (fence_epoch_r[ack_row] == i_cu_rsp_epoch) && (fence_acq_r[ack_row] != ACQ_SYSTEM);
-    express_late = fence_take && in_release && (in_acq_kind != ACQ_SYSTEM)
+    express_late = fence_take && in_release && (in_acq_kind != ACQ_SYSTEM) && !direct_fire
                 && ((ack_zero && (i_cu_rsp_warp == i_req.hdr.warp)
                      && (i_cu_rsp_epoch == epoch_r[in_row]))
                     || (zero_r && (zero_warp_r == i_req.hdr.warp)
@@ -505,7 +518,7 @@ module rl_scope
         fence_sys_done_r[warp_idx(sys_warp_r)] <= 1'b1;
       end
       if (fence_take) begin
-        fence_valid_r[in_row]    <= 1'b1;
+        fence_valid_r[in_row]    <= !direct_fire;
         fence_sys_done_r[in_row] <= 1'b0;
       end
     end
@@ -539,6 +552,9 @@ module rl_scope
     end else if (fence_fire) begin
       fence_rsp_valid_r <= 1'b1;
       fence_flash_r     <= fence_acq_r[warp_idx(fence_pick)] == ACQ_DEVICE;
+    end else if (direct_fire) begin
+      fence_rsp_valid_r <= 1'b1;
+      fence_flash_r     <= in_acq_kind == ACQ_DEVICE;
     end else if (i_slot_ready) begin
       fence_rsp_valid_r <= 1'b0;
       fence_flash_r     <= 1'b0;
@@ -549,6 +565,11 @@ module rl_scope
     if (fence_fire) begin
       fence_rsp_r.warp <= fence_pick;
       fence_rsp_r.tag  <= fence_tag_r[warp_idx(fence_pick)];
+    end else if (direct_fire) begin
+      fence_rsp_r.warp <= i_req.hdr.warp;
+      fence_rsp_r.tag  <= i_req.hdr.tag;
+    end
+    if (fence_fire || direct_fire) begin
       fence_rsp_r.half <= 1'b0;
       fence_rsp_r.err  <= 1'b0;
       fence_rsp_r.last <= 1'b1;
@@ -672,11 +693,12 @@ module rl_scope
   // cycle count since its stamp, up to two. After two wraps the wait is past
   // the cap whatever the count reads, so no wait is reported modulo the count.
   always_comb begin
-    fence_release_done = fence_fire && fence_release_r[warp_idx(fence_pick)];
+    fence_release_done = (fence_fire && fence_release_r[warp_idx(fence_pick)]) ||
+        (direct_fire && in_release);
     fence_wait = {lap_r[warp_idx(fence_pick)][0], now_r} - {1'b0, stamp_r[warp_idx(fence_pick)]};
     park_wait = {lap_r[warp_idx(park_req.hdr.warp)][0], now_r} -
         {1'b0, stamp_r[warp_idx(park_req.hdr.warp)]};
-    fence_wait_sat = saturate(lap_r[warp_idx(fence_pick)][1], fence_wait);
+    fence_wait_sat = direct_fire ? '0 : saturate(lap_r[warp_idx(fence_pick)][1], fence_wait);
     park_wait_sat = saturate(lap_r[warp_idx(park_req.hdr.warp)][1], park_wait);
   end
 
@@ -805,7 +827,7 @@ module rl_scope
 
   a_fence_answer_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fence_rsp_valid_r && !i_slot_ready |-> !fence_fire)
+    fence_rsp_valid_r && !i_slot_ready |-> !fence_fire && !direct_fire)
   else $error("rl_scope: fence picked over an answer the slot has not taken");
 
   // A release completes only once every older store and atomic of its warp
@@ -826,6 +848,15 @@ module rl_scope
       fence_pick
   )] |-> fence_old_zero)
   else $error("rl_scope: release fence answered with an older store unacknowledged");
+
+  a_direct_after_acks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    direct_fire && in_release |-> count_zero[in_row][epoch_r[in_row]])
+  else $error("rl_scope: release fence answered at once with an older store unacknowledged");
+
+  a_direct_passes_none :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) direct_fire |-> !fence_fire)
+  else $error("rl_scope: fence answered at once beside a ready fence of the table");
 
   a_park_after_acks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_req_valid |-> park_old_zero)
