@@ -283,16 +283,16 @@ answer by t + 4 (the requirements, Targets).
        another warp's fence, which waits for its own load behind the held
        queue head, waits in the queue in the same way.
      - target miss
-     - Not fixed. The checker would need to offer a fence between the beats
-       of another warp's store, which the scope engine and the environment
-       of its proof do not allow today, and to offer a queued fence whose
-       warp has nothing queued ahead of it.
+     - Partly fixed. The checker has five fence registers, so a fence
+       finds one free unless a store is split or the engine holds a fence
+       back (L1 tile note, Request path). The split store still holds every
+       fence, because the checker would need to offer a fence between the
+       beats of another warp's store, which the scope engine and the
+       environment of its proof do not allow.
      - No test for the split store or the held bank.
        ``test_target_fence_latency_warps`` sends one-beat stores and holds no
-       bank. It meets the queued fence only where the register's fence waits
-       for a store of its own warp, in two six-cycle trials (verification
-       note, Fence latency of several warps), and it is a listed known
-       failure.
+       bank, and it checks that no fence waits longer than the answers ahead
+       of it explain.
    * - C2
      - Warp 6 parks a store-release while its older store waits at a
        congested bank 0, then sends a release fence. Loads of warps 1 and 2
@@ -315,16 +315,15 @@ answer by t + 4 (the requirements, Targets).
        t + 1 and t + 2 while a load beat waited, so the slot refuses the
        answer at t + 3 and the CU sees it at t + 5.
      - target miss
-     - Not fixed, and stated as five cycles in the interface specification
-       (Where requests meet). The fence would have to reach the engine in
-       the cycle it is accepted, or an express answer would have to pass the
-       refusal.
-     - ``test_target_fence_latency_warps``, a listed known failure. Six of
-       its eight five-cycle trials are this case and two are C5, as traced
-       cycle by cycle (verification note, Fence latency of several warps).
-       In those six the refusal falls on another warp's answer, picked in
-       the cycle the fence arrived, rather than on the fence's own answer.
-       Either costs the same cycle (scope engine note, Fences).
+     - Partly fixed. A fence that reaches the engine with its counter at
+       zero while no other fence is ready is answered at once by the direct
+       pick (scope engine note, Fences), and the CU sees it at t + 3. With
+       rival fences ready the case remains, and the interface specification
+       (Where requests meet) bounds it with the other waits of several
+       warps.
+     - ``test_target_fence_latency_warps``, a listed known failure, which
+       checks every fence against the answers that went out ahead of it
+       (verification note, Fence latency of several warps).
    * - C4
      - Warp 7 is picked at t while release fences of warps 8 to 11 are
        ready, so each of them has seen one answer. Warp 12's counter reaches
@@ -343,14 +342,10 @@ answer by t + 4 (the requirements, Targets).
        example one jump for each ready fence, would let this pick through
        and bound a wait at 2 x (``N_WARP`` - 1) answers. The fairness proof
        would have to be redone.
-     - ``test_target_fence_latency_warps``, a listed known failure, meets it
-       only between burst warps. Its rival fences are on warps 24 to 31 and
-       its bursts on warps 0 to 23, so a rival must see at least 17 answers
-       before it blocks a jump. No test puts a ready rival right below the
-       fence's warp on purpose. The traced 12-cycle trial starts as this
-       case (warp 11 below warp 12 refuses the jump twice), and then warp
-       20's acknowledgment takes the express register (verification note,
-       Fence latency of several warps).
+     - No test puts a ready rival right below the fence's warp on purpose.
+       ``test_target_fence_latency_warps``, a listed known failure, releases
+       on warps 0 to 11 and checks every fence against the answers that went
+       out ahead of it (verification note, Fence latency of several warps).
    * - C5
      - Warp 9's release fence waits in the table. Warp 5's last
        acknowledgment is on the port at t and its release fence is accepted
@@ -367,9 +362,9 @@ answer by t + 4 (the requirements, Targets).
        (``express_wait`` goes ahead of ``express_late``), as the scope engine
        note says. The engine would need to keep the second candidate for
        another cycle, for example as an express bit per warp.
-     - ``test_target_fence_latency_warps``, a listed known failure, where
-       two of the traced five-cycle trials are this case. No directed
-       test.
+     - ``test_target_fence_latency_warps``, a listed known failure, which
+       checks every fence against the answers that went out ahead of it. No
+       directed test.
    * - C6
      - The slot sent answers at t - 2 and t - 1 while warp 5's last
        acknowledgment waited, so the acknowledgment takes the port at t and

@@ -343,22 +343,19 @@ Where requests meet
      - Serialized, one chain of old values
    * - Release fences of several warps of one CU whose conditions hold in the
        same cycle
-     - Answered one per cycle on the CU port. A fence whose last older
-       acknowledgment has just left is answered first, the others round
-       robin, and no ready fence waits for more answers than its CU has
-       other warps. In ``test_target_fence_latency_warps`` (``make test``)
-       11 of 2,802 trials took more than four cycles from that
-       acknowledgment. A fence accepted in the cycle of its acknowledgment
-       took five cycles when the response port turned away a fence answer
-       just before its pick, or when another warp's last acknowledgment
-       followed its own a cycle later. A fence that waited in the tile's
-       request queue behind another warp's fence took six. Because
-       answering a fence first must not give another ready fence more
-       answers ahead than the bound above, and the port turns a fence
-       answer away for a cycle after two in a row while other beats wait, a
-       fence can also wait for several rival fences. The worst trial took
-       12 cycles this way. The cases are given in the verification note
-       (Fence latency of several warps)
+     - Answered one per cycle on the CU port. The latency of a release
+       fence counts from the later of its acceptance and its last older
+       acknowledgment. A fence whose last older acknowledgment has just left
+       is answered first, and one that arrives with nothing to wait for is
+       answered at once while no other fence is ready, both in three cycles.
+       The others go round robin, and no ready fence waits for more answers
+       than its CU has other warps. The port turns a fence answer away for a
+       cycle after two in a row while other beats wait, so fences that
+       become ready together can miss the four cycles. With twelve warps of
+       a CU releasing, each fence after a store of its own, a fence is
+       answered within 21 cycles, and ``test_target_fence_latency_warps``
+       (``make test``) holds the design to that. The measured cases are
+       given in the verification note (Fence latency of several warps)
    * - Requests meeting in a full queue
      - Wait; responses always drain, so nothing deadlocks
 

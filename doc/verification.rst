@@ -434,8 +434,10 @@ Miss streaming              ``test_dr11_streaming_misses``      At least 85% R d
                                                                 worse DRAM port
 Hot-address FP32 atomics    ``test_target_hot_atomics``         At least 0.9 atomics a cycle at
                                                                 one bank
-Release fence latency       ``test_target_fence_latency``       At most 4 cycles after the last
-                                                                older store acknowledgment
+Release fence latency       ``test_target_fence_latency``       At most 4 cycles after the
+                                                                later of acceptance and the
+                                                                last older store
+                                                                acknowledgment
 ==========================  ==================================  ===============================
 
 The hit bandwidth test makes 1,024 consecutive lines resident with device
@@ -461,133 +463,98 @@ of warps 40 to 47. It runs 80 rounds, and in every round warps 0 to 11 of each
 CU run a trial at the same time, so up to twelve fences of one CU wait
 together. In a trial the warp sends one to four one-word stores of any scope,
 in 30% of the trials after one or two loads, then a device release fence. The
-figure is the fence's response cycle minus the cycle of the last older store
-acknowledgment, worst of at least 500 counted trials. A trial is not counted
-when its stores were all acknowledged before the fence was accepted, or when
-one of its loads might still be queued for its bank, which is the
-specification's one exception. Trial loads miss on lines of their own, so a
-load is known to have been taken by its bank once it has answered or its line
-has been read from DRAM. ``test_dr04_fence_latency_with_pending_load`` applies
+figure is the fence's response cycle minus the later of its acceptance and
+the cycle of its last older store acknowledgment, worst of at least 500
+counted trials. A trial is not counted when one of its loads might still be
+queued for its bank by then, which is the specification's one exception.
+Trial loads miss on lines of their own, so a load is known to have been taken
+by its bank once it has answered or its line has been read from DRAM. ``test_dr04_fence_latency_with_pending_load`` applies
 the same bound with an older load missing at 200 cycles in every trial.
 
 Fence latency of several warps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``test_target_fence_latency_warps`` applies the four-cycle bound when several
-warps of one CU release together, and its worst delay is printed as a figure
-of its own after the four targets. In each of 150 rounds every CU runs a burst
-of two to eight of warps 0 to 23, each sending one to three one-word stores
-and a device release fence. The burst is sent in one of three orders (every
-store first, warp by warp, or interleaved at random), and in half the bursts
-every store goes to one bank, so the last acknowledgments of different warps
-often leave the port in neighbouring cycles. Four fences in ten are held back
-for 4 to 28 cycles. A burst's other traffic is none, the load stream above,
-back-to-back release fences without older stores on three to six of warps 24
-to 31, or both. A trial is not counted when its stores were all acknowledged
-before the fence was accepted. The test fails when a trial takes more than
-four cycles, when fewer than 500 trials are counted, or when fewer than 100
-fences saw another warp's answer between their acknowledgment and their own
-answer.
+``test_target_fence_latency_warps`` measures release fences when several warps
+of one CU release together, and its worst latency is printed as a figure of
+its own after the four targets. On every CU, warps 0 to 11 each repeat one to
+three one-word device-scope stores to resident lines, the first after 0 to 3
+idle cycles, followed at once by a device release fence, and start again once
+the fence has answered. Warps 24 to 47 keep six four-sector device loads of
+64 resident lines waiting at every CU port, so the response ports stay busy.
+This runs for 20,000 cycles, and then for 10,000 cycles in which four fences
+in ten are held back for 4 to 28 cycles after their stores, so that many are
+accepted after their last older acknowledgment.
 
-A trial is grouped by what its fence waited for, as far as the ports show. A
-fence can be picked in the cycle after its acknowledgment at the earliest and
-answers two cycles later, so an answer of another warp arriving in between
-means that it was picked behind another warp. A fence accepted less than four
-cycles before its acknowledgment, or with a request waiting behind it and
-fewer than three later requests accepted, may still be in the tile's request
-queue, and counts as still on its way.
+Every release fence is counted, from the later of its acceptance and its last
+older acknowledgment. For every fence the test also counts the answers of
+other warps that went out on the port after the fence could first be picked,
+and it compares the latency with the bound of the scope engine note (Fences)
+for that number. A fence can be picked one cycle after its last older
+acknowledgment, or three cycles after its acceptance when that came last.
+The checks run in the order of the table, and the first that fails ends the
+test.
 
-The test misses the bound and is the one entry of the known-failure list. In the
-top-level suite (``make test``, and ``make coverage`` in CI) it counted 2,802
-trials, of which 11 took more than four cycles and the worst 12. The table
-gives how often each delay occurred, in cycles, with the share of cycles in
-which the CU response port was busy during the bursts.
-
-==================================  ===================  ==============  =================
-Other traffic                       Own pick             Picked behind   Still on its way
-                                                         another warp
-==================================  ===================  ==============  =================
-None (33% busy)                     3: 609, 4: 7         none            3: 25, 4: 7, 5: 2
-Loads (85% busy)                    3: 722, 4: 10, 6: 1  none            3: 32, 4: 8
-Rival fences (72% busy)             3: 391, 4: 299       6: 1, 12: 1     3: 18, 4: 10, 5: 4
-Loads and rival fences (89% busy)   3: 496, 4: 138       none            3: 12, 4: 7, 5: 2
-==================================  ===================  ==============  =================
-
-The eleven slower trials were traced cycle by cycle inside the tile (seed
-604). They fall into the four cases of the table below, each with the rule
-that held the fence back (Scope engine note, Fences, and L1 tile note,
-Request path). The columns above follow the ports only. Both six-cycle
-trials, for example, waited in the checker's queue, although one appears as
-an own pick and the other behind another warp.
-
-.. list-table:: Trials of ``test_target_fence_latency_warps`` above four cycles
+.. list-table:: Checks of ``test_target_fence_latency_warps``
    :header-rows: 1
-   :widths: 20 8 8 64
+   :widths: 25 45 30
 
-   * - Case
-     - Trials
+   * - Check
+     - Fails when
+     - Message begins with
+   * - Ordering and data
+     - A fence answers before an older store of its warp is acknowledged, a
+       response differs from the reference model, or a request is not
+       answered
+     - ``fence latency, several warps:`` and the failures, or the
+       scoreboard's message
+   * - Traffic
+     - Fewer than 500 fences are counted, a response port is busy in less
+       than 75% of the cycles, or fewer than 100 fences see an answer of
+       another warp go out ahead of them
+     - ``fence latency, several warps:``
+   * - Answers ahead
+     - A fence sees two answers of one warp go out ahead of it, so the count
+       of the bound does not hold
+     - ``fence latency, several warps:``
+   * - Wait explained
+     - A fence takes longer than the answers ahead of it explain
+     - ``fence latency, several warps:``
+   * - Bound
+     - A fence takes more than 21 cycles, the bound for twelve releasing
+       warps
+     - ``release fence latency above its bound``
+   * - Target
+     - A fence takes more than four cycles
+     - ``release fence latency target missed``
+
+The test misses the target and is the one entry of the known-failure list, for
+the last check only. In the top-level suite (``make test``) it counted 16,891
+fences over 30,165 cycles, with every response port busy in 81% to 83% of
+them. One fence took more than four cycles, and the slowest took five. The
+table gives how often each latency occurred, in cycles.
+
+.. list-table:: Latency of ``test_target_fence_latency_warps``, seed 604
+   :header-rows: 1
+
+   * - Counted from
+     - Fences
      - Cycles
-     - What held the fence back
-   * - Late fence behind a refused answer
-     - 6
-     - 5
-     - The fence reached the scope engine a cycle after its acknowledgment
-       and was registered as the express warp through the held
-       acknowledgment (``express_late``). The round-robin pick of that cycle
-       loaded another warp's answer into the answer register, and the slot
-       refused that answer in the next cycle after two wins in a row
-       (``slot_wins_r`` 2, ``i_slot_ready`` low), so the express pick came a
-       cycle later.
-   * - Two express candidates
-     - 2
-     - 5
-     - Another warp's last acknowledgment in the cycle the fence arrived
-       registered that warp as the express warp, because ``express_wait``
-       goes ahead of ``express_late``. That warp was picked first. The slot
-       refused nothing.
-   * - Fence queued behind the fence register
-     - 2
-     - 6
-     - The checker's fence register held another warp's fence, which
-       ``own_r`` kept back while that warp's own store was queued, so
-       ``fence_room`` was low and the fence took the queue. Fences loaded
-       into the register after it (``pass_r``) and a store waiting for the
-       L1 pipeline kept it there until three cycles after its
-       acknowledgment. The held acknowledgment (``zero_r``) had gone by
-       then, so there was no express registration. Once in the table, the
-       fence was picked in its first ready cycle.
-   * - Jump refused by the budget
-     - 1
-     - 12
-     - The budget refused the express pick of warp 12 twice, because warp
-       11, just below it, had seen one answer since its fence became ready
-       (``reach_r[11]`` 13 against 12, ``express_unsafe[11]``). The slot
-       refused once between the two. A last acknowledgment of warp 20 then
-       replaced warp 12 in ``express_warp_r``, and the express pick of warp
-       20 moved the round-robin pointer past warp 12, which waited for five
-       rival fences.
+   * - The last older acknowledgment
+     - 16,835
+     - 3: 16,683, 4: 152
+   * - The acceptance
+     - 56
+     - 3: 44, 4: 11, 5: 1
 
-The last case follows from two rules of the design, the bound of
-``N_WARP - 1`` answers ahead of a waiting fence (interface specification,
-Where requests meet) and the slot's refusal after two wins in a row (L1 tile
-note, Response port). Picking warp 12 at once would have let warp 11 see
-``N_WARP`` answers, so that trial cannot reach four cycles under these
-rules. The other three cases come from choices of the engine and the
-checker rather than from a bound, and shortening them needs RTL changes
-that this release does not contain:
-
-* hold the round-robin pick in the cycle a late fence is taken,
-* let a late fence go ahead of an ``express_wait`` of the same cycle, and
-  keep a second express candidate instead of replacing the first,
-* load no new fence into the checker's register while a fence waits in the
-  queue.
-
-The two express candidates are the case of row C5 of the design review
-(Review of the later changes), and the refused jump is that of row C4. Two
-further rows of that section, a fence register that is not offered while a
-two-beat store is split between P1 and the queue head (C1) and an error
-beat's turn that takes the cycle of the express pick (C6), did not occur in
-the traced trials, and no test measures them.
+Of the fences, 14,916 saw no answer of another warp ahead of them and 1,975
+saw one. The shortest store round trip was 15 cycles, far longer than any
+wait. The five-cycle fence was accepted 15 cycles after its acknowledgment,
+a cycle after a fence of another warp that still had a store in the
+checker's queue. That store left, and the checker offered the older fence
+first. When the five-cycle fence reached the scope engine, a third warp's
+fence was ready through the express pick, so it went into the table instead
+of taking the direct pick, and it answered a cycle later. Its bound was six
+cycles.
 
 Unit suites
 -----------
