@@ -47,10 +47,11 @@ specification:
   ``0011`` and zero AxLOCK, AxPROT and AxQOS. ARID bits 6 and 5 are the bank,
   a read starts on a sector and ends inside its line, and no line is fetched
   while a write-through of it waits for its response. A write-through is four
-  beats from the line base with AWID ``{bank, 5'b00000}``. No window line is
-  read from DRAM once the window has been in place for eight cycles. Because
-  the environment learns of a window change a little late, a host address is
-  accepted when it lay in any window in effect within eight cycles of it.
+  beats from the line base with AWID ``{bank, 5'b00000}``. No DRAM read of a
+  window line is raised (ARVALID) once the window has been in place for eight
+  cycles. Because the environment learns of a window change a little late, a
+  host address is accepted when it lay in any window in effect within eight
+  cycles of it.
 * While reset is asserted, ``o_cu_req_ready``, every RREADY and BREADY and
   PREADY are low, and ``o_cu_req_ready`` stays low for 64 cycles after reset.
   Every test records such faults, but only the reset tests fail on them.

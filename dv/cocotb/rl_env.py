@@ -345,6 +345,8 @@ class DramMonitor:
 
     def clear(self):
         self.read_open = [{} for _ in range(N_DRAM)]
+        # Cycle in which each port's waiting AR was first valid
+        self.ar_since = [None] * N_DRAM
         self.write_open = [deque() for _ in range(N_DRAM)]
         self.write_data = [deque() for _ in range(N_DRAM)]
         self.write_beats = [deque() for _ in range(N_DRAM)]
@@ -367,7 +369,7 @@ class DramMonitor:
         if not ok:
             raise AssertionError(message)
 
-    def _address_beat(self, kind, port, cycle):
+    def _address_beat(self, kind, port, cycle, since=None):
         prefix = "ar" if kind == "read" else "aw"
         beat = {
             "cycle": cycle,
@@ -388,7 +390,9 @@ class DramMonitor:
         self._check(self._field(prefix + "qos", port, 4) == 0, f"{where}: qos set")
         self._check(beat["id"] >> 5 == bank & 1, f"{where}: ID bit 5 is not bank bit 0")
         if kind == "read":
-            self._check(not self.env.settled_in_window(line, cycle - WINDOW_SLACK),
+            # The read counts from its first valid cycle, since the environment's own
+            # ARREADY pauses can hold it past the window change
+            self._check(not self.env.settled_in_window(line, since - WINDOW_SLACK),
                         f"{where}: read of a window line from DRAM")
             self._check(beat["addr"] % AXI_BYTES == 0, f"{where}: not sector aligned")
             self._check(beat["len"] <= 3, f"{where}: length {beat['len']} beyond one line")
@@ -418,10 +422,14 @@ class DramMonitor:
 
     def step(self, cycle):
         sig = self.sig
-        handshake = sig["arvalid"].value.to_unsigned() & sig["arready"].value.to_unsigned()
+        valid = sig["arvalid"].value.to_unsigned()
+        handshake = valid & sig["arready"].value.to_unsigned()
         for port in range(N_DRAM):
+            if valid >> port & 1 and self.ar_since[port] is None:
+                self.ar_since[port] = cycle
             if handshake >> port & 1:
-                self._address_beat("read", port, cycle)
+                self._address_beat("read", port, cycle, self.ar_since[port])
+                self.ar_since[port] = None
 
         handshake = sig["awvalid"].value.to_unsigned() & sig["awready"].value.to_unsigned()
         for port in range(N_DRAM):
