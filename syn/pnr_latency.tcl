@@ -23,12 +23,12 @@ proc rl_smallest_clock_latency {} {
 # Data inputs of the block that are inputs of its unit as well. The seams to
 # other blocks, listed in the block's budget table, take no tree latency, and
 # the inputs tied to a constant are not timed (see the SDC).
-set rl_budget_dir [file join [file dirname [file normalize [info script]]] budgets]
+# Global, because the flow sources this file inside a procedure
+set ::rl_budget_dir [file join [file dirname [file normalize [info script]]] budgets]
 
 proc rl_unit_inputs {} {
-  global rl_budget_dir
   set inputs [all_inputs -no_clocks]
-  set table [file join $rl_budget_dir $::env(DESIGN_NAME).tcl]
+  set table [file join $::rl_budget_dir $::env(DESIGN_NAME).tcl]
   if {![file exists $table]} {
     return $inputs
   }
