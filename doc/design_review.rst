@@ -8,7 +8,8 @@ below was shown with a failing case, and the architecture was fixed before the
 RTL was written. The protocol models found one more fault, and a second reading
 of the architecture produced the cases in the third table. Four later changes
 to the architecture were reviewed by reading their design notes, and the RTL
-was read only to confirm one fix (last section). The last column names
+was read only to confirm one fix (fourth table). A second set of later changes
+was reviewed from its notes and its RTL (last section). The last column names
 the test or run that covers each case, or says that none does. The model runs
 are steps of ``make model``, which runs outside CI.
 
@@ -456,3 +457,171 @@ the following.
   done at P2 in cycle N to a new allocation in cycle N + 1. The note would
   need to say that the flag is clear by then, so that the new MSHR is not
   taken for an installed one.
+
+Review of the replay turns, fence registers and seam budgets
+------------------------------------------------------------
+
+Six more changes were reviewed against the requirements: the tile turns of
+the L2 replay queue, the wait of held window requests for the end of the
+hold, the five fence registers of the request checker, the direct pick and
+the release wait laps of the scope engine, the fill that never writes a
+failed sector, and the seam budgets of ``make pnr``. The text read was the
+bank pipeline note, the L1 tile note, the scope engine note, the interface
+specification and the synthesis and timing note (Seam budgets), and the RTL
+was read where the notes are silent. Rows that found no fault list the cases
+worked. C8 was traced in the RTL and then simulated on the request checker
+alone. No other case was simulated beyond the tests in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C8
+     - The CU sends a two-beat store of warp 2, a release fence of warp 2
+       and a release fence of warp 1, whose stores were acknowledged long
+       before, in consecutive cycles. The pipeline refuses the store's first
+       beat once, in the cycle warp 2's fence is accepted and written into a
+       register to wait for the store. In cycle c the first beat leaves and
+       warp 1's fence is accepted. No fence is offered between the beats, at
+       c + 1, and the oldest fence goes first at c + 2. That is warp 2's
+       fence, which then waits in the table for the store just sent. Warp
+       1's fence reaches the engine at c + 3, takes the direct pick, and the
+       CU sees its answer at c + 5, one cycle over the target, although no
+       other fence is ready. A fence accepted at c + 1 also reaches the
+       engine three cycles after its acceptance, behind two older fences.
+       The L1 tile note (Request path) says that such a fence waits for at
+       most one older fence and reaches the engine one or two cycles after
+       its acceptance.
+     - target miss
+     - Not fixed. A fence cannot be offered between the beats of a store
+       (row C1), and the age order sends the store's own fence first. For
+       example, offering first a fence whose warp had nothing queued when it
+       was accepted would save the cycle, but the count of five registers
+       and the bound in the scope engine note (Fences) would have to be
+       worked again.
+     - No test. With this sequence on the checker alone, warp 1's fence
+       was accepted in cycle 9 and reached the engine in cycle 12.
+       ``test_target_fence_latency_warps`` sends one-beat stores, and the
+       lead of three cycles in its bound hides the case.
+   * - C9
+     - The tables under ``syn/budgets`` were generated again from the
+       current sources, but the synthesis and timing note (Seam budgets)
+       still gives the figures of the earlier tables. For ``rl_l1`` the
+       tables hold 4,999 seams with boundary times from 421.9 ps to
+       2,647.7 ps, against 4,995, 400.3 ps and 2,531.8 ps in the note. For
+       ``rl_l2_bank`` they run from 400.1 ps to 2,696.1 ps, against 396.7 ps
+       and 2,756.0 ps. In the note's example, ``i_p4[239]`` of
+       ``rl_l2_pipe_decide`` now has a boundary of 417.8 ps and
+       ``o_pass[29]`` one of 2,503.8 ps, so the block gets 2,086.0 ps for
+       that path, not 2,193.5 ps. The least slack and stretch given beside
+       the old figures come from the same earlier run.
+     - documentation
+     - Not fixed in this review, because the least slack and stretch are
+       printed only by ``make budgets``, which was not run here. The note
+       needs the figures of the run that wrote the current tables.
+     - ``make budgets`` and ``make pnr`` use the tables. Nothing checks the
+       note against them.
+   * - C10
+     - No failing case in the replay turns. Cases worked: a four-sector load
+       claimed while two one-sector replays of its tile each hold one of the
+       tile's credits, a claimed head whose line gets a new entry (the entry
+       joins the chain behind the head, so the claim stays on a ready head),
+       a pick out of turn in the cycle a turn is found, a follower of its
+       tile while the tile's turn is claimed, a claimed turn that lacks its
+       credits for 32 cycles while write-through acknowledgments of its tile
+       go on, and a reset with a claim held. The bound was worked again. The
+       tile's pointer only moves toward a ready head, and every pick of the
+       tile out of turn is followed by a claim that moves it, so a head is
+       passed over by at most 2 x (``L2_REPLAY`` - 1) picks, inside the
+       bound of 2 x ``L2_REPLAY`` + 1.
+     - none
+     - None needed.
+     - ``test_turn_among_replays``, ``test_turn_stops_input``,
+       ``a_pass_bound`` in every simulation and the
+       ``l2_pipe_replay_progress`` run, which is bounded to 24 cycles on a
+       queue of four entries
+   * - C11
+     - No failing case in the wait for the end of the hold. Cases worked:
+       the hold drops in the cycle the held request's cause is recorded at
+       P3 (the queue compares the cause with the hold's level, so the entry
+       is ready at once), the hold drops and rises again before the entry is
+       picked (P2 parks it again), a window fetch under hold whose line has a
+       pending MSHR (it waits for the fill, then for the hold), and window
+       busy, which counts no replay, so the hold can end while entries wait
+       for it.
+     - none
+     - None needed.
+     - ``test_hold_woken_two_beats``, ``test_hold_drains`` and the
+       top-level ``test_window_hold_progress``
+   * - C12
+     - No failing case in the direct pick. Cases worked: a fence that
+       arrives while the slot refuses the answer register (it enters the
+       table and is picked from there, as before the change), a direct
+       answer in the cycle another warp's last acknowledgment is on the port
+       (that warp takes the express pick in the next cycle, which the slot
+       cannot refuse because the acknowledgment took the port, unless an
+       error beat waits as in row C6), a fence
+       that arrives with its own last acknowledgment (it takes the express
+       pick instead), a ready fence in the table, a device acquire fence
+       with a load of its warp in P1, and a system acquire fence. None of
+       the last three is answered directly, and the direct pick sets no
+       express warp.
+     - none
+     - None needed.
+     - ``test_fence_latency`` and ``test_target_fence_latency_warps``, a
+       listed known failure, and the assertions ``a_direct_after_acks`` and
+       ``a_direct_passes_none``
+   * - C13
+     - No failing case in the release wait laps. Worked for stamps taken at
+       cycle counts 0, 1 and 65,535: a wait of exactly 65,535 cycles reads
+       65,535 with no lap and with one, a wait of 65,536 reads 65,535 from
+       the 17-bit difference, and a wait of 131,071 reads 65,535 with one
+       lap (stamp at 0) and with two (stamp at 1). A stamp taken in the
+       cycle the count wraps starts at one lap. Reset clears the laps, and
+       every release writes its stamp before the stamp is read.
+     - none
+     - None needed.
+     - ``test_release_wait_cap``, the top-level
+       ``test_release_wait_saturates`` and ``a_lap_saturated``
+   * - C14
+     - No failing case in the fill. Cases worked: MSHR A installs sector 1
+       and the chained MSHR B's fetch of sectors 0, 1 and 3 fails as one
+       error beat, written directly and from the holding buffer, a first
+       beat without error and a last beat with one in the holding buffer, a
+       stale sector of B (written and left invalid), and a store that
+       invalidates sector 1 between A's install and B's fill. In each case
+       no failed sector is written, a valid sector keeps the data of the
+       fill that installed it, and the loads merged into B answer with
+       ``err``.
+     - none
+     - None needed.
+     - ``test_error_fill_keeps_valid``, ``test_random_fetch_errors``, the
+       top-level ``test_fill_error_after_install`` and
+       ``a_failed_unwritten``
+   * - C15
+     - No failing case in the budget method. Cases worked: a path through
+       two blocks between three seams, where each block gets its stretched
+       delay plus a crossing of 150 ps because the boundary times follow the
+       arrivals along the path and share one factor, a seam with two
+       receivers, which both get its boundary time while the longer receiver
+       path was timed whole in the unit, and hold on a seam that a block
+       passes through, whose output changes no earlier than its input at
+       62.5 ps. A receiver with a tree longer than 62.5 ps repairs hold for
+       the difference, as the note says.
+     - none
+     - None needed.
+     - ``make pnr``, which times every block against its table
+
+The five fence registers showed no fault other than C8 in the cases worked:
+every register full (the fence takes the queue and leaves it as its head), a
+fence written in the cycle the last queued request of its warp leaves, the
+age order after a register is freed and written again, a fence accepted
+while a two-beat store is split (row C1), and a reset with fences held. The
+count of five registers in the L1 tile note was worked again through these
+cases and holds, because the checker accepts no fence while its queue is
+full.
