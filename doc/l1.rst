@@ -107,9 +107,12 @@ one for each queue entry. The others can be offered, and at most two of them
 wait at a time, because while a fence is offered nothing leaves the queue,
 so only a new fence joins them, and one leaves in every cycle. A fence that
 finds every register full takes the queue, and it leaves the queue only as
-its head. A fence with nothing of its warp queued waits for at most one
-older fence, so it reaches the engine one or two cycles after its
-acceptance.
+its head. A fence with nothing of its warp queued usually waits for at most
+one older fence and reaches the engine one or two cycles after its
+acceptance. It can take three when the first beat of a two-beat store leaves
+in the cycle it is accepted, because no fence is offered between the two
+beats and an older fence of the store's warp goes first (Design review, row
+C8).
 
 Fences arriving back to back could keep the queue head waiting, so
 ``pass_r`` counts the fences taken while the head waits, and after

@@ -568,9 +568,9 @@ least its synthesized delays between its budgets, also on a path that passes
 through it, and a block that passes a path on from one seam to the next gets
 a crossing of its own as well. The driver thus gets at least its arrival plus
 275 ps and the receiver its synthesized delay plus 75 ps. For example,
-``rl_l2_pipe_decide`` gets 2,193.5 ps from ``i_p4[239]`` (input delay
-411.8 ps) to ``o_pass[29]`` (output delay 519.7 ps). The path takes 1,538.5 ps
-after synthesis, and the worst path of the block's layout took 1,619 ps.
+``rl_l2_pipe_decide`` gets 2,086.0 ps from ``i_p4[239]`` (input delay
+417.8 ps) to ``o_pass[29]`` (output delay 621.2 ps), where the block's worst
+path took 1,619 ps in its layout with the earlier 30 % budgets.
 
 A few seams are special.
 
@@ -593,21 +593,19 @@ A few seams are special.
      - Stretch
      - Smallest and largest *b* (ps)
    * - ``rl_l1``
-     - 4,995
+     - 4,999
      - 5,096
-     - 197.2
-     - 1.067
-     - 400.3 and 2,531.8
+     - 204.1
+     - 1.070
+     - 401.5 and 2,514.8
    * - ``rl_l2_bank``
      - 9,814
      - 12,678
-     - 179.4
-     - 1.061
-     - 396.7 and 2,756.0
+     - 204.3
+     - 1.070
+     - 400.1 and 2,696.1
 
-Each block timed alone on its unit's netlist with its table has at least
-88.5 ps of setup slack (``rl_l2_pipe_replay``), and
-``rl_l2_pipe_decide`` synthesized alone has 130.9 ps. The tables hold the bits
+The layout runs below check every block against its table. The tables hold the bits
 of the ``RL_LAYOUT`` sizes and must be generated again after a change to the
 RTL of either unit. The SDC stops with an error on a table entry that names
 no port of the block, and the clock tree step stops when the block lacks
