@@ -50,8 +50,9 @@ on two cores of a loaded machine (see Known issues).
   store, atomic and bypass load removes the L1 copy of its sectors. The 32
   MSHRs each keep per-sector pending, stale and error flags and merge up to
   eight warp loads, which replay by way. A fill whose sectors went stale
-  answers the loads already merged but is never installed valid, and a
-  younger fill of the same line waits in a one-line holding buffer.
+  answers the loads already merged but is never installed valid, a failed
+  sector is neither installed nor written, and a younger fill of the same
+  line waits in a one-line holding buffer.
 - Scope engine in each tile: per-warp two-epoch counters of unacknowledged
   stores and atomics, so a release waits only for older ones, and load
   ordering by crossbar grant. A release of any scope waits for its warp's
@@ -62,8 +63,10 @@ on two cores of a loaded machine (see Known issues).
   compute unit keeps its warp silent until then, as the CU contract requires
   (the engine asserts this). Ready fences and parked releases of different
   warps are served round robin, with an express pick for the fence whose last
-  older acknowledgment just left, and a fence register in the request checker
-  lets a fence pass queued requests of other warps.
+  older acknowledgment just left and a direct answer for a fence that arrives
+  with nothing to wait for. Five fence registers in the request checker let a
+  fence pass queued requests of other warps. Release waits of any length are
+  reported, from 65,535 cycles on as 65,535.
 - Device- and system-scope acquires clear the L1 of their tile and make its
   pending fills stale. A system-scope acquire advances the window generation
   in every bank before that. Workgroup-scope acquires leave the L1 in place.
@@ -75,7 +78,10 @@ on two cores of a loaded machine (see Known issues).
 - L2 bank, four of 128 KiB, 16-way and 64 sets: sectored tags with per-byte
   valid masks, so partial writes allocate without a fetch (also when the
   victim is dirty), a six-stage pipeline that replays hazards and same-line
-  conflicts through a 48-entry replay queue, a 4-entry store and atomic
+  conflicts through a 48-entry replay queue whose tiles take turns, so a
+  ready entry is passed over at most 97 times by entries of its own tile, and
+  window requests held back by a `WIN_CTRL` write wait in the queue until it
+  completes, a 4-entry store and atomic
   payload buffer, and pseudo-LRU victims that skip ways still in use. Each
   bank has 32 MSHRs that merge later sectors of a pending line, 4 write-back
   entries, one of which is reserved before a dirty victim's miss is allocated,
@@ -137,12 +143,15 @@ It runs `make lint` (Verilator `-Wall` and slang on the simulation and
 synthesis builds, at the product's sizes and the two reduced size sets),
 `make elab` (Yosys `read_slang`, no latch, loop, undriven or multiply driven
 net), the reference-model self-tests, the SymbiYosys proofs of `dv/formal`
-(`make formal`), the planted faults of `dv/mutants`, and `make coverage`,
+(`make formal`), the top-level tests that run at the `RL_FORMAL` sizes
+(`make test-top-formal`), the planted faults of `dv/mutants`, and `make coverage`,
 which runs every unit testbench and the top-level cocotb suite on Verilator
 coverage builds and fails below 90% of the RTL's lines or branches, on a
 cover point that no test hit or on any failing test that is not listed in
 `dv/cocotb/known_failures.txt` (`make test` runs the same suites without
-coverage). Every step runs even when an earlier one failed, and `make ci`
+coverage). A listed test passes the run only when its one failure is the
+listed assertion with its figure within the listed bound, so a time-out or
+any other check failing still fails it. Every step runs even when an earlier one failed, and `make ci`
 ends with the wall-clock time, CPU time and result of each step. Verilator
 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices and ABC,
 `verilator_coverage` and Python 3.11 are expected on the machine, and the
@@ -156,7 +165,14 @@ both netlists in Verilator. `make pnr` lays out one L1 tile and one L2 bank
 unit by unit at the reduced layout sizes of `rl_pkg` (`RL_LAYOUT`: 8 warps, 8
 L1 MSHRs of 4 merges, 16 L2 sets, 16 L2 MSHRs, a 12-entry replay queue and
 shallower queues, with every structure and width of the product), as sixteen
-blocks from one `syn/config.mk` and one SDC. The blocks are the modules of
+blocks from one `syn/config.mk` and one SDC. The smaller counts make the logic
+that looks up, picks from or counts entries shallower, most of all in the
+scope engine (8 warps against 48), which holds the worst path of the tile and
+of the whole top, so its full-size paths are timed only before placement
+(`make synth`). Every seam between two blocks has one boundary time in
+`syn/budgets`, so its two sides share exactly one cycle and assume the same
+earliest change. `make budgets` makes these tables from the tile and bank
+synthesized at the layout sizes. The blocks are the modules of
 the bank (`rl_l2_wt`, `rl_l2_mshr`, `rl_l2_pipe_front`, `rl_l2_pipe_decide`,
 `rl_l2_pipe_replay`, `rl_l2_pipe_input`, `rl_l2_pipe_data`,
 `rl_l2_pipe_stage`) and of the tile (`rl_l1_check`, `rl_scope`,
