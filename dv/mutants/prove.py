@@ -4,21 +4,32 @@
 Each row listed in equivalent.tsv has a configuration in eqy/: m<id>.eqy for
 eqy, or m<id>.ys, a Yosys script built on equiv_make and equiv_simple, for a
 module whose eqy partitioning is too large to finish. In both, {gold}, {gate}
-and {eqy} stand for the repository, a copy of it with the fault planted and
-the folder of the configurations. A row passes only when every partition or
-every $equiv cell is proved.
+and {eqy} stand for the repository, a copy of its sources with the fault
+planted and the folder of the configurations. A row passes only when every
+partition or every $equiv cell is proved.
 """
 
 import argparse
 import csv
 import re
+import shutil
 import subprocess
 import sys
 from pathlib import Path
 
-from run import EQUIVALENT, ROOT, TABLE, make_copy
+from run import EQUIVALENT, ROOT, TABLE, plant
 
 EQY_DIR = ROOT / "dv" / "mutants" / "eqy"
+COPY_ITEMS = ["rtl", "syn"]
+
+
+def make_copy(row, copy: Path) -> bool:
+    """Copy the sources to copy and plant the row's fault; False if its line is gone."""
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    for item in COPY_ITEMS:
+        shutil.copytree(ROOT / item, copy / item)
+    return plant(row, copy) is not None
 
 
 def prove(row, work: Path, jobs: int, timeout: int) -> str:
@@ -56,6 +67,8 @@ def prove(row, work: Path, jobs: int, timeout: int) -> str:
         return "proved"
     failed = re.findall(r"Failed to prove equivalence of partition (\S+)", log)
     failed += re.findall(r"Of those cells \d+ are proven and (\d+) are unproven", log)
+    if done.returncode != 0:
+        failed.append(f"rc={done.returncode}")
     return "not proved" + (f" ({', '.join(failed[:4])})" if failed else "")
 
 

@@ -82,10 +82,10 @@ each with its reason. `run.py` does not run them, and
 python3 dv/mutants/prove.py --build <folder>
 ```
 
-plants each of them in a copy of the repository and compares the copy with
-the repository, with eqy where its partitioning finishes and otherwise with
-the Yosys equivalence passes in one process. A row passes only when every
-partition or every `$equiv` cell is proved.
+plants each of them in a copy of the sources (`rtl` and `syn`) and compares
+the copy with the repository, with eqy where its partitioning finishes and
+otherwise with the Yosys equivalence passes in one process. A row passes only
+when every partition or every `$equiv` cell is proved.
 
 - Row 33 sets the release wait report to all ones in reset instead of zero.
   The report is read only together with its valid, which is low in reset and
@@ -96,7 +96,7 @@ partition or every `$equiv` cell is proved.
   way. eqy split the flattened scope engine into 20,943 partitions and did not
   finish them, and merging them crashed its partitioner, so `eqy/m33.ys`
   matches every signal of the same name in both designs except the wait
-  register (`equiv_make`) and proves all 13,727 `$equiv` cells with two
+  register (`equiv_make`) and proves all 14,510 `$equiv` cells with two
   cycles of sequential depth (`equiv_simple -seq 2`). As a check of the
   setup, the same script on a copy whose wait register loads the fence wait
   where it should load the parked wait leaves 16 cells unproven.
