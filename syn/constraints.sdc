@@ -49,37 +49,19 @@ if {[llength $reset_port] > 0} {
 # make pnr lays out the tile and the bank block by block. At a seam between two
 # blocks the cycle is split at the boundary time that make budgets derives from
 # the synthesized unit: the driver's output must arrive by then, and the
-# receiver's input starts from then. Both sides of a seam take 2 % of the cycle
-# after the ideal edge as its earliest change, the figure every output is
-# already held to, with no tree latency on top, because the trees of two blocks
-# are built apart and neither can rely on the other's. An input that another
+# receiver's input starts from then. Both sides count these times, and the
+# seam's earliest change, from their own flops' clock (see syn/pnr_latency.tcl),
+# which is the ideal edge until the clock tree step. An input that another
 # block ties to a constant never changes and is not timed. The tables name port
 # bits of the RL_LAYOUT sizes.
-proc seam_port {name} {
-  set port [get_ports -quiet $name]
-  if {[llength $port] != 1} {
-    error "constraints: no port $name for its seam budget"
-  }
-  return $port
-}
-
-set seam_min [expr {0.02 * $clk_period}]
 if {[info exists ::env(RL_SIZE)] && $::env(RL_SIZE) eq "RL_LAYOUT"} {
+  source [file join $::env(RL_ROOT) syn pnr_latency.tcl]
+  rl_seam_delays 0.0 0.0
   set budget_table [file join $::env(RL_ROOT) syn budgets $::env(DESIGN_NAME).tcl]
   if {[file exists $budget_table]} {
     source $budget_table
-    foreach {name boundary} $rl_seam_inputs {
-      set port [seam_port $name]
-      set_input_delay -max $boundary -clock i_clk $port
-      set_input_delay -min $seam_min -clock i_clk $port
-    }
-    foreach {name boundary} $rl_seam_outputs {
-      set port [seam_port $name]
-      set_output_delay -max [expr {$clk_period - $boundary}] -clock i_clk $port
-      set_output_delay -min [expr {-$seam_min}] -clock i_clk $port
-    }
     foreach name $rl_seam_constants {
-      set_false_path -from [seam_port $name]
+      set_false_path -from [get_ports $name]
     }
   }
 }

@@ -51,3 +51,41 @@ proc rl_unit_inputs {} {
   }
   return $unit_inputs
 }
+
+# Seam budgets of the block, counted from its own clock tree
+# The tile or bank that puts the blocks together balances their trees at each
+# block's smallest latency, so a seam's boundary time and its earliest change
+# count from the flops' clock on both sides. Before the tree the latency is 0.
+# The earliest change is 1 % of the cycle after the clock, about the
+# clock-to-output delay of the fastest flop at BC (32 ps), which every
+# registered output meets and every input can rely on.
+proc rl_seam_delays {in_latency out_latency} {
+  set table [file join $::rl_budget_dir $::env(DESIGN_NAME).tcl]
+  if {![file exists $table]} {
+    return
+  }
+  source $table
+  set period [get_property [get_clocks i_clk] period]
+  set earliest [expr {0.01 * $period}]
+  foreach {name boundary} $rl_seam_inputs {
+    set port [get_ports -quiet $name]
+    if {[llength $port] != 1} {
+      error "pnr_latency: no port $name for its seam budget"
+    }
+    set_input_delay -max [expr {$boundary + $in_latency}] -clock i_clk $port
+    set_input_delay -min [expr {$earliest + $in_latency}] -clock i_clk $port
+  }
+  foreach {name boundary} $rl_seam_outputs {
+    set port [get_ports -quiet $name]
+    if {[llength $port] != 1} {
+      error "pnr_latency: no port $name for its seam budget"
+    }
+    set_output_delay -max [expr {$period - $boundary - $out_latency}] -clock i_clk $port
+    set_output_delay -min [expr {-($earliest + $out_latency)}] -clock i_clk $port
+  }
+  foreach name $rl_seam_constants {
+    if {[llength [get_ports -quiet $name]] != 1} {
+      error "pnr_latency: no port $name for its seam budget"
+    }
+  }
+}
