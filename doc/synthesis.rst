@@ -140,9 +140,10 @@ smallest clock latency at the block's flops, over both corners and rounded
 down to a whole picosecond, to the earliest change of every input that comes
 from outside the unit, and writes
 that latency to ``4_rl_io_latency.rpt``. The quarter left is room for routing,
-which still changes the tree. Setup checks, the outputs and the seams to
-other blocks are unchanged. A block without registers
-(``rl_l2_pipe_decide``) has no tree, and its inputs get no latency.
+which still changes the tree. Setup checks and the outputs to outside the
+unit are unchanged. The seams to other blocks take the whole latency instead
+(see Seam budgets). A block without registers (``rl_l2_pipe_decide``) has no
+tree, and its ports get no latency.
 
 Routing can still shorten the tree by more than that quarter. The final report
 step therefore times hold once more with the routed parasitics, with every
@@ -530,14 +531,27 @@ Seam budgets
 A path from one block into another must fit in one cycle of the assembled
 unit. Every seam, an output bit of one block that drives inputs of other
 blocks, therefore splits the 3,125 ps cycle at a boundary time *b* after the
-ideal edge. The driving block gets an output delay of 3,125 ps − *b* on that
-bit and every receiving block an input delay of *b*. Both sides take 2 %
-(62.5 ps) after the ideal edge as the earliest change, that is an output min
-delay of −62.5 ps and an input min delay of 62.5 ps. The clock tree step adds
-no tree latency to these inputs, because the trees of two blocks are built
-apart and their latencies differ (33 ps in ``rl_l2_pipe_front`` against
-127 ps in ``rl_l2_pipe_stage``). A receiver with the longer tree repairs hold
-on its seam inputs for the difference.
+clock of the flops on both sides. The driving block gets an output delay of
+3,125 ps − *b* on that bit and every receiving block an input delay of *b*.
+Both sides take 1 % of the cycle (31.25 ps) after the clock as the earliest
+change, that is an output min delay of −31.25 ps and an input min delay of
+31.25 ps. This is about the clock-to-output delay of the fastest flop at BC
+(32 ps), so a registered output meets it and an input can rely on it.
+
+These times count from each block's own clock tree, on inputs and outputs
+alike. Before the clock tree the clock is ideal and they count from the
+ideal edge. After it, ``syn/pnr_cts.tcl`` adds the block's smallest clock
+latency over both corners to every seam delay, max and min, and writes it to
+``4_rl_seam_latency.rpt``. The trees of the blocks are built apart and their
+latencies differ (33 ps in ``rl_l2_pipe_front`` against 127 ps in
+``rl_l2_pipe_stage``), so the tile or bank that puts the blocks together
+must balance its clock at each block's smallest latency, as a top-level clock
+tree does for hard macros. In that frame the two sides of a seam split one
+cycle and assume the same earliest change. No layout of an assembled tile or
+bank was made, so the balance is a rule for that assembly and is not checked
+here. The re-timed hold of the final report times the seam inputs with the
+smaller and the seam outputs with the larger of the clock tree step's and the
+routed latency.
 
 Each block has a table of its seam bits and their boundary times under
 ``syn/budgets``. The SDC reads the table of ``DESIGN_NAME`` after the
