@@ -3,8 +3,8 @@
 
 # A block's inputs from outside its unit come from flops on the same clock tree
 # as its own, so such an input changes a tree latency after the ideal edge at
-# the earliest. The seams to other blocks take the whole latency, on their
-# inputs and outputs alike, for their boundary times and earliest change. Port
+# the earliest. The seams to other blocks count from the clock at the block's
+# earliest register instead (see pnr_latency.tcl). Port
 # delays count from the ideal edge, and without the latency the hold repair
 # would buffer every input bit for all of it. We take three quarters of the
 # smallest latency at the block's flops over both corners, because routing
@@ -22,11 +22,9 @@ if {[llength $unit_inputs] > 0} {
   set_input_delay -min $in_min -clock i_clk $unit_inputs
 }
 
-rl_seam_delays $smallest $smallest
-
-set out [open $::env(REPORTS_DIR)/4_rl_seam_latency.rpt w]
-puts $out [format "seam_latency %.1f" $smallest]
-close $out
+set reference [rl_earliest_clock_pin]
+rl_seam_delays $reference
+puts "Seams count from the clock at [expr {$reference eq {} ? {the ideal edge} : $reference}]"
 
 set out [open $::env(REPORTS_DIR)/4_rl_io_latency.rpt w]
 puts $out [format "io_latency %.1f" $io_latency]

@@ -75,7 +75,7 @@ foreach corner $::env(CORNERS) {
   puts $out [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
 }
 
-# Hold with the routed tree's latency on the unit's inputs and the seams
+# Hold with the routed tree's latency on the unit's inputs
 # The clock tree step gave these inputs a latency from the unrouted tree, and
 # routing can shorten the tree. We time hold again with the smaller of the two
 # latencies, then put the clock tree step's input delays back, because the
@@ -87,14 +87,7 @@ if {[file readable $io_path]} {
   regexp {^io_latency (-?[0-9.]+)$} [string trim [read $in]] -> io_latency
   close $in
 }
-set seam_latency ""
-set seam_path $::env(REPORTS_DIR)/4_rl_seam_latency.rpt
-if {[file readable $seam_path]} {
-  set in [open $seam_path]
-  regexp {^seam_latency (-?[0-9.]+)$} [string trim [read $in]] -> seam_latency
-  close $in
-}
-if {$io_latency eq "" || $seam_latency eq "" || $smallest eq ""} {
+if {$io_latency eq "" || $smallest eq ""} {
   puts $out "retimed unknown, no input latency from the clock tree step or no routed latency"
 } else {
   set period [get_property [get_clocks i_clk] period]
@@ -103,8 +96,6 @@ if {$io_latency eq "" || $seam_latency eq "" || $smallest eq ""} {
   if {[llength $inputs] > 0} {
     set_input_delay -min [expr {0.05 * $period + $latency}] -clock i_clk $inputs
   }
-  # Seam inputs with the earlier and seam outputs with the later of the two trees
-  rl_seam_delays [expr {min($seam_latency, $smallest)}] [expr {max($seam_latency, $smallest)}]
   puts $out [format "retimed_latency %.1f" $latency]
   foreach corner $::env(CORNERS) {
     puts $out [format "retimed_corner %s hold %.1f" $corner [sta::worst_slack -corner $corner -min]]
@@ -113,7 +104,6 @@ if {$io_latency eq "" || $seam_latency eq "" || $smallest eq ""} {
   if {[llength $inputs] > 0} {
     set_input_delay -min [expr {0.05 * $period + $io_latency}] -clock i_clk $inputs
   }
-  rl_seam_delays $seam_latency $seam_latency
   foreach corner $::env(CORNERS) {
     set hold [sta::worst_slack -corner $corner -min]
     if {abs($hold - [dict get $hold_given $corner]) > 0.01} {

@@ -52,14 +52,41 @@ proc rl_unit_inputs {} {
   return $unit_inputs
 }
 
+# Clock pin of the block's register with the smallest clock latency over
+# every corner, or an empty string for a block without registers
+proc rl_earliest_clock_pin {} {
+  if {[llength [all_registers]] == 0} {
+    return ""
+  }
+  sta::with_output_to_variable latency_report {
+    report_clock_latency -clock [get_clocks i_clk]
+  }
+  set earliest ""
+  set pin ""
+  foreach line [split $latency_report "\n"] {
+    if {[regexp {^\s*(-?[0-9.]+)\s+network latency (\S+)$} $line -> latency name]} {
+      if {$earliest eq "" || $latency < $earliest} {
+        set earliest $latency
+        set pin $name
+      }
+    }
+  }
+  if {$pin eq ""} {
+    error "pnr_latency: no register clock pin in the latency report"
+  }
+  return $pin
+}
+
 # Seam budgets of the block, counted from its own clock tree
-# The tile or bank that puts the blocks together balances their trees at each
-# block's smallest latency, so a seam's boundary time and its earliest change
-# count from the flops' clock on both sides. Before the tree the latency is 0.
-# The earliest change is 1 % of the cycle after the clock, about the
-# clock-to-output delay of the fastest flop at BC (32 ps), which every
-# registered output meets and every input can rely on.
-proc rl_seam_delays {in_latency out_latency} {
+# The tile or bank that puts the blocks together balances their trees, so a
+# seam's boundary time and its earliest change count from the clock at the
+# block's earliest register on both sides (-reference_pin, which follows that
+# pin's latency at every corner). Before the clock tree, and in a block
+# without registers, they count from the ideal edge. The earliest change is
+# 1 % of the cycle after the clock, about the clock-to-output delay of the
+# fastest flop at BC (32 ps), which every registered output meets and every
+# input can rely on.
+proc rl_seam_delays {reference} {
   set table [file join $::rl_budget_dir $::env(DESIGN_NAME).tcl]
   if {![file exists $table]} {
     return
@@ -67,21 +94,25 @@ proc rl_seam_delays {in_latency out_latency} {
   source $table
   set period [get_property [get_clocks i_clk] period]
   set earliest [expr {0.01 * $period}]
+  set frame {}
+  if {$reference ne ""} {
+    set frame [list -reference_pin [get_pins $reference]]
+  }
   foreach {name boundary} $rl_seam_inputs {
     set port [get_ports -quiet $name]
     if {[llength $port] != 1} {
       error "pnr_latency: no port $name for its seam budget"
     }
-    set_input_delay -max [expr {$boundary + $in_latency}] -clock i_clk $port
-    set_input_delay -min [expr {$earliest + $in_latency}] -clock i_clk $port
+    set_input_delay -max $boundary -clock i_clk {*}$frame $port
+    set_input_delay -min $earliest -clock i_clk {*}$frame $port
   }
   foreach {name boundary} $rl_seam_outputs {
     set port [get_ports -quiet $name]
     if {[llength $port] != 1} {
       error "pnr_latency: no port $name for its seam budget"
     }
-    set_output_delay -max [expr {$period - $boundary - $out_latency}] -clock i_clk $port
-    set_output_delay -min [expr {-($earliest + $out_latency)}] -clock i_clk $port
+    set_output_delay -max [expr {$period - $boundary}] -clock i_clk {*}$frame $port
+    set_output_delay -min [expr {-$earliest}] -clock i_clk {*}$frame $port
   }
   foreach name $rl_seam_constants {
     if {[llength [get_ports -quiet $name]] != 1} {
