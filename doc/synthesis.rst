@@ -141,8 +141,8 @@ down to a whole picosecond, to the earliest change of every input that comes
 from outside the unit, and writes
 that latency to ``4_rl_io_latency.rpt``. The quarter left is room for routing,
 which still changes the tree. Setup checks and the outputs to outside the
-unit are unchanged. The seams to other blocks take the whole latency instead
-(see Seam budgets). A block without registers (``rl_l2_pipe_decide``) has no
+unit are unchanged. The seams to other blocks count from the clock at the
+block's earliest register instead (see Seam budgets). A block without registers (``rl_l2_pipe_decide``) has no
 tree, and its ports get no latency.
 
 Routing can still shorten the tree by more than that quarter. The final report
@@ -540,18 +540,18 @@ change, that is an output min delay of −31.25 ps and an input min delay of
 
 These times count from each block's own clock tree, on inputs and outputs
 alike. Before the clock tree the clock is ideal and they count from the
-ideal edge. After it, ``syn/pnr_cts.tcl`` adds the block's smallest clock
-latency over both corners to every seam delay, max and min, and writes it to
-``4_rl_seam_latency.rpt``. The trees of the blocks are built apart and their
-latencies differ (33 ps in ``rl_l2_pipe_front`` against 127 ps in
-``rl_l2_pipe_stage``), so the tile or bank that puts the blocks together
-must balance its clock at each block's smallest latency, as a top-level clock
-tree does for hard macros. In that frame the two sides of a seam split one
-cycle and assume the same earliest change. No layout of an assembled tile or
-bank was made, so the balance is a rule for that assembly and is not checked
-here. The re-timed hold of the final report times the seam inputs with the
-smaller and the seam outputs with the larger of the clock tree step's and the
-routed latency.
+ideal edge. After it, ``syn/pnr_cts.tcl`` gives every seam delay, max and
+min, the clock pin of the block's register with the smallest latency as its
+reference (``-reference_pin``), so the times count from the clock at that pin
+at each corner and follow it through routing. The trees of the blocks are
+built apart and their latencies differ (33 ps in ``rl_l2_pipe_front`` against
+127 ps in ``rl_l2_pipe_stage``), so the tile or bank that puts the blocks
+together must balance its clock at each block's earliest register, as a
+top-level clock tree does for hard macros. In that frame the two sides of a
+seam split one cycle and assume the same earliest change. No layout of an
+assembled tile or bank was made, so the balance is a rule for that assembly
+and is not checked here. A block without registers (``rl_l2_pipe_decide``)
+keeps the ideal edge as its reference.
 
 Each block has a table of its seam bits and their boundary times under
 ``syn/budgets``. The SDC reads the table of ``DESIGN_NAME`` after the
