@@ -731,6 +731,9 @@ Pseudo-LRU pick ``if`` arm (``rl_l1_lookup``)     Verilator 5.052 places the cou
                                                   arm that ends in ``return`` after the return, so
                                                   it reads zero. The arm is taken, because the
                                                   ``?:`` inside it counts on every pass
+Same-warp fence check (``rl_l1_check``)           Assertion support only. It is set when two fence
+                                                  registers hold fences of one warp, which the CU
+                                                  contract rules out
 ================================================  ==================================================
 
 Cover points
