@@ -199,18 +199,18 @@ from the same suite, where its test is a listed known failure.
 | Miss streaming, 1 MiB read, 200-cycle memory, worse DRAM port R data-busy from its first R beat to its last | at least 85% | 100% | `make test` (`test_dr11_streaming_misses`) |
 | Hot-address relaxed FP32 adds from four ports to one word of a DRAM line | at least 0.9 atomics/cycle | 1.000 | `make test` (`test_target_hot_atomics`) |
 | Release fence latency, warps 0 to 11 of each CU each releasing after its own one-word stores, response ports at least 75% busy | at most 4 cycles | 4 cycles | `make test` (`test_target_fence_latency`) |
-| Fence latency, several warps of one CU releasing together | at most 4 cycles | 12 cycles worst of 2,802 trials, 11 above 4 (known failure) | `make test` (`test_target_fence_latency_warps`) |
+| Fence latency, several warps of one CU releasing together, counted from the later of acceptance and the last older acknowledgment | at most 4 cycles | 5 cycles worst of 16,891 fences, 1 above 4 (known failure, held by the test to its bound of 21 cycles) | `make test` (`test_target_fence_latency_warps`) |
 | RTL line and branch coverage, unit and top-level suites, with the cover points of the verification note | at least 90% each, every cover point hit | 3,350 of 3,354 lines (99.9%), 1,025 of 1,027 branches (99.8%), 15 of 15 cover points (3 exclusions with reasons in `dv/coverage/exclusions.tsv`) | `make coverage` |
 | SymbiYosys proofs and covers | every one passes | 27 of 27 pass: 14 unbounded proofs, 3 bounded (depths 13, 32 and 64), 10 covers (longest `scope_fair`, 423 s) | `make formal` |
 | Planted faults | each caught, at most two waived | 38 rows: 34 caught, 2 waived, 2 proved equivalent | `make mutants` |
 | `bash .ci/run` on a clean clone, two cores (`taskset -c 0,1`, `JOBS=2`), layouts on the other six | half an hour aimed at, 120 minutes at most on two cores | 63.9 and 65.0 minutes in two runs, every step passing | `.ci/run` (`make ci`) |
-| `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 156,518, 28, +639 ps (scope engine, no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
-| `rl_l2_bank` synthesized alone | 3.125 ns clock | 219,376, 39, +531 ps (MSHR table, no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
+| `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 158,444, 28, +559 ps (scope engine, no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
+| `rl_l2_bank` synthesized alone | 3.125 ns clock | 223,410, 39, +555 ps (MSHR table, no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
 | `rl_mem_mux` synthesized alone | 3.125 ns clock | 3,260, 0, +1,032 ps | `make synth SYN_DESIGN=rl_mem_mux` |
 | Atomic ALU alone, worst setup slack (forwarding loop) | 3.125 ns clock | 9,112 cells, +514 ps (+1,454 ps) | `make synth SYN_DESIGN=rl_l2_atom` |
-| Whole top: cells, macros, worst setup slack | 3.125 ns clock | 2,048,588, 268, +625 ps (tile scope engine, no failing endpoint) | `make synth` |
-| Netlist checks: tile and bank netlists out of reset from unknown state in Icarus, and two top-level tests with both netlists | every check passes | 4 of 4 pass | `make netlist` |
+| Whole top: cells, macros, worst setup slack, 1.0 sources | 3.125 ns clock | 2,048,588, 268, +625 ps (tile scope engine, no failing endpoint) | `make synth` |
+| Netlist checks: tile and bank netlists out of reset from unknown state in Icarus, and two top-level tests with both netlists, 1.0 sources | every check passes | 4 of 4 pass | `make netlist` |
 
 Synthesis figures are before placement, with no wire delay.
 
@@ -292,32 +292,23 @@ Targets:
 
 - Fence latency with several warps of one CU releasing together misses the
   four-cycle target (`test_target_fence_latency_warps`, listed in
-  `dv/cocotb/known_failures.txt`): 11 of 2,802 trials take more than four
-  cycles, worst 12, each traced cycle by cycle. Six take 5 because the answer
-  register held another warp's answer when the response slot refused a turn
-  after two wins in a row. Two take 5 because another warp's last
-  acknowledgment in the same cycle took the one express register. Two take 6
-  because the fence waited in the request checker's queue behind the fence
-  register. One takes 12 because the fairness budget refused the express
-  jump and a later warp then took the express register. The 12-cycle case
-  follows from the scope engine's fairness bound (at most `N_WARP` - 1
-  answers ahead of a waiting fence) together with the slot's turn rule, so
-  it cannot meet four cycles without changing one of them. The other three
-  have RTL fixes that are not in this release (Verification, Fence latency
-  of several warps).
-- The design review of the later changes found further fence cases that
-  miss four cycles from the documents alone, which no test measures apart:
-  a two-beat store split between P1 and the checker's queue head, a ready
-  rival fence just below the express warp, and an error beat's turn on the
-  port (Design review, rows C1, C4 and C6).
-- A release fence offered from the checker's fence register while its warp
+  `dv/cocotb/known_failures.txt`): 1 of 16,891 fences took 5 cycles. When
+  fences of several warps are ready together, the response port sends at most
+  two fence answers in three cycles while other beats wait, so they cannot
+  all make four cycles. With twelve releasing warps a fence is answered
+  within 21 cycles of the later of its acceptance and its last older
+  acknowledgment (Scope engine, Fences), and the test fails above that bound
+  and on any other check.
+- The design review found further fence cases that miss four cycles, which
+  no test measures apart: a two-beat store split between P1 and the
+  checker's queue head, a ready rival fence just below the express warp, an
+  error beat's turn on the port, and a fence accepted in the cycle the first
+  beat of another warp's two-beat store leaves the checker, which takes 5
+  cycles with no other fence ready (Design review, rows C1, C4, C6 and C8).
+- A release fence offered from a fence register of the checker while its warp
   still has a store-release parked (the engine then stalls it) keeps loads
   of other warps queued behind it until that warp's store is acknowledged
   (Design review, row C2). This costs time, not data, and no test measures it.
-- `RELEASE_WAIT_MAX` is fed by a 17-bit cycle stamp per warp, so a single
-  release that waits 131,072 cycles or more (a host port held not ready,
-  for example) is reported modulo 2^17 instead of as the 65,535 cap. No test
-  reaches such a wait.
 - The fence figure of `test_target_fence_latency` counts device-scope
   release fences and leaves out trials whose older loads may still be queued
   at their bank, which the load-buffering rule makes them wait for
@@ -344,14 +335,18 @@ Targets:
   fences are not measured either.
 - In both fence figures the older accesses are one-word relaxed stores.
   Fences behind older atomics, two-beat stores or a store-release of their own
-  warp are not measured, and neither figure counts a fence accepted after its
-  last older acknowledgment.
+  warp are not measured.
 - Atomics that mix words or sizes in one sector, or share a line with loads
   or stores, drain at about one every four cycles. The hot-atomic figure is
   same-word FP32 adds.
-- At the layout sizes 16 MSHRs per bank cannot cover a 200-cycle memory, so
-  the bank suite's `test_stream` is an expected failure in that build only
-  (9.4 lines in flight, 33 % R data-busy against 85 %).
+- At the layout sizes a bank keeps 9.4 lines in flight against a 200-cycle
+  memory, and R data is busy 33 % of the time against 85 % at the product
+  sizes. The bank suite's `test_stream` holds that build to at least 9 lines
+  and 33 %. What limits it first (the 16 MSHRs or the 12-entry replay queue)
+  was not traced.
+- Window requests that wait for a write-through of their line, or for room
+  in the write-through unit, replay at once until it comes. The tile turns of
+  the replay queue bound how often they pass over other entries.
 - Window stores of one bank complete at about one every five cycles with a
   ready host, because one write-through acknowledgment pass is in the
   pipeline at a time.
@@ -425,6 +420,10 @@ Proofs and planted faults:
 - That a warp has at most 108 stores and atomics counted and unacknowledged
   (255 fit a counter) is a count of the queues that can hold them, not a
   proof. The closest test reaches 77.
-- Planted faults 19 and 20 are waived (`dv/mutants/waivers.tsv`). Fault 20's
-  eqy run found no difference in 6,888 partitions but did not finish. Faults
-  33 and 35 are proved equivalent (`dv/mutants/equivalent.tsv`).
+- Planted fault 20 is waived (`dv/mutants/waivers.tsv`): its eqy run found no
+  difference in 6,888 partitions but did not finish. Faults 33 and 35 are
+  proved equivalent (`dv/mutants/equivalent.tsv`).
+- The replay queue's bound on how often a ready entry is passed over by
+  entries of its own tile (twice `L2_REPLAY` plus one) is proved only to
+  depth 24 (`l2_pipe_replay_progress`), with `a_pass_bound` checking it in
+  every simulation.
