@@ -960,9 +960,10 @@ when either is missing. The verification document describes the checks
 (Netlist checks). The target runs outside CI, and the netlists stay in the
 build folders.
 
-The run on the release sources took the netlists of the ``rl_l1`` and
-``rl_l2_bank`` rows of Units alone, with ``JOBS=2``, and all four checks
-passed (see Verification, Netlist checks, for the figures of the run).
+The run on the 1.0 sources took the netlists of ``rl_l1`` and ``rl_l2_bank``
+synthesized alone, with ``JOBS=2``, and all four checks passed (see
+Verification, Netlist checks, for the figures of the run). It was not
+repeated on the present sources.
 
 Results
 -------
@@ -974,9 +975,12 @@ Whole top
 crossbar, the four banks, both port multiplexers, the system unit and the
 register block in one Yosys run with ``SYNTH_HIERARCHICAL``. Every unit is an
 instance of the whole top here, so its ports see the real neighbor logic and
-only the top's own ports carry the budgets above. The run on the release
-sources took 2 h 40 min on an 8-core machine shared with layout runs, at most
-6.3 GB, and has no failing endpoint.
+only the top's own ports carry the budgets above. The run on the 1.0 sources,
+before the repairs of the fill stage, the replay queue, the request checker
+and the scope engine, took 2 h 40 min on an 8-core machine shared with
+layout runs, at most 6.3 GB, and has no failing endpoint. It was not repeated
+on the present sources, whose tile and bank were synthesized alone (Units
+alone).
 
 .. list-table::
    :header-rows: 1
@@ -1033,9 +1037,10 @@ Units alone
 Each row below is ``make synth SYN_DESIGN=<unit>`` at the slow corner before
 placement, with the unit's ports constrained as if they were the ports of the
 top. Like every synthesis figure here, the slack covers setup at register and
-macro data pins and at the output ports. Hold is timed only in layout. Every
-row is from a run on the release sources, and no unit has a failing
-endpoint.
+macro data pins and at the output ports. Hold is timed only in layout. The
+``rl_l1`` and ``rl_l2_bank`` rows are from runs on the present sources. The
+other three units are from runs on the 1.0 sources, and their synthesized
+RTL has not changed since. No unit has a failing endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -1045,17 +1050,17 @@ endpoint.
      - Macros
      - Worst setup slack (ps)
    * - ``rl_l1``
-     - 156,518
+     - 158,444
      - 28
-     - +639.2
+     - +559.1
    * - ``rl_xbar``
      - 520,146
      - 0
      - +1,506.9
    * - ``rl_l2_bank``
-     - 219,376
+     - 223,410
      - 39
-     - +531.1
+     - +554.8
    * - ``rl_mem_mux``
      - 3,260
      - 0
@@ -1076,10 +1081,10 @@ report that loop, so it was read with OpenSTA by hand from the netlist and SDC
 of an earlier run of the same sources, which had the same cells and worst
 slack (see Atomic ALU, Timing).
 
-In the tile the worst path runs from a register of the request checker
-through 40 cells into the scope engine's acknowledgment counters. In the bank
-it starts at ``i_gen`` and runs through the P2 decision into the state of an
-entry in the MSHR table, with 38 cells.
+In the tile the worst path runs from the fence select of the request checker
+(``fence_sel_r``) through 39 cells into the scope engine's express warp
+register. In the bank it starts at ``i_gen`` and runs through the P2 decision
+into the state of an entry in the MSHR table, with 42 cells.
 
 Where the cells go
 ------------------
