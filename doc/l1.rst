@@ -424,7 +424,7 @@ gives the hit rate without any release.
    * - Relaxed stores only
      - 39.4% (1,304 of 3,311)
 
-These rates were not re-measured on the release sources. The test has no
+These rates were not re-measured on the 1.0 sources. The test has no
 bound of its own, and it prints both rates in its log.
 
 Scope engine

@@ -147,7 +147,7 @@ Timing
 
 The loop runs from ``result_r`` through the forward multiplexer, the FP32 far
 path and the result select back to ``result_r``. The figures below are from
-the release sources, synthesized alone with ``make synth
+the 1.0 sources, synthesized alone with ``make synth
 SYN_DESIGN=rl_l2_atom`` (see *Synthesis and timing*). ``syn/report.py`` prints
 the worst path of the design and of the output ports, but not the loop, so we
 read the loop from the same netlist (``1_2_yosys.v``) and SDC with OpenSTA at

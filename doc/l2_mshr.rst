@@ -269,7 +269,7 @@ per bank at that holding time.
 this with full-line misses to a 200-cycle memory and fill done 4 cycles after
 hand-over. It fails when the port is less than 85% data-busy, once with every
 MSHR in use and once with 23 lines in flight per bank. The table gives the
-figures it logged, which were not re-measured on the release sources.
+figures it logged, which were not re-measured on the 1.0 sources.
 
 .. list-table:: Port data-busy logged by ``test_stream``
    :header-rows: 1

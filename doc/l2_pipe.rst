@@ -673,7 +673,7 @@ Unlimited           RL_LAYOUT   9.4                       0.334
 The atomic tests log these figures with seed 1, the default of
 ``make unit-l2``. ``test_atomic_throughput`` fails below 0.9 atomics a
 cycle, and ``test_atomic_chain`` when fewer than 90% of the atomics that
-could forward do so. The figures were not re-measured on the release sources.
+could forward do so. The figures were not re-measured on the 1.0 sources.
 
 =============================================  ==========================
 Figure                                         Result

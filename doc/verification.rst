@@ -1088,8 +1088,9 @@ unknown in every cycle that follows no read. Two checks follow.
   mapping. The tile and top cover modules are left out, because their binds
   reach into ``rl_l1`` by instance path.
 
-On the release sources ``make netlist`` (``JOBS=2``, on a machine shared
-with layout runs) passed all four checks in 62 minutes, at most 8.2 GB. Before
+On the 1.0 sources ``make netlist`` (``JOBS=2``, on a machine shared with
+layout runs) passed all four checks in 62 minutes, at most 8.2 GB. It was not
+repeated on the present sources. Before
 the first edge 5 of the tile's 7 control outputs and all 21 of the bank's were
 unknown, and every one was known from the second edge in reset on.
 ``test_l1_hit_miss`` passed in 10 s and ``test_random_seed1`` in 184 s with
