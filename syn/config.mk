@@ -49,6 +49,10 @@ export PLACE_DENSITY    ?= 0.60
 ifeq ($(DESIGN_NAME),rl_l2_pipe_front)
   export DIE_AREA  = 0 0 100 100
   export CORE_AREA = 1 1 99 99
+  # Its cells are spread thin over that die, and its through path from the
+  # replay descriptor to the issue ends 1 ps short at WC after routing, so
+  # the timing repairs aim 30 ps past zero. The sign-off check stays at zero.
+  export SETUP_SLACK_MARGIN = 30
 # rl_scope failed global routing at 40 % with its ten parking table macros
 # placed in two rows against the top and bottom edges, under dense ports and
 # with pin edges 4 um apart. Its macros are placed by hand in a larger die.
