@@ -32,7 +32,13 @@ close $out
 puts [format "%d unit inputs change %.1f ps after the edge at the earliest (tree latency %.1f ps)" \
   [llength $unit_inputs] $in_min $smallest]
 
-repair_timing_helper
+# A block of a few cells in front of its macros (rl_l1_data) can need more
+# hold buffers than the repair's default share of its instance count
+set repair_args {}
+if {[info exists ::env(RL_MAX_BUFFER_PERCENT)]} {
+  lappend repair_args -max_buffer_percent $::env(RL_MAX_BUFFER_PERCENT)
+}
+repair_timing_helper {*}$repair_args
 
 set result [catch { detailed_placement } msg]
 if { $result != 0 } {
