@@ -69,7 +69,7 @@ else ifeq ($(DESIGN_NAME),rl_l1_data)
   export MACRO_PLACEMENT_TCL = $(RL_ROOT)/syn/rl_l1_data_macros.tcl
   # Its 88 cells drive 1,024 macro data pins straight from the fill stage's
   # seam, whose hold repair needs a buffer or two a pin
-  export RL_MAX_BUFFER_PERCENT = 5000
+  export RL_MAX_BUFFER_PERCENT = 100
 # rl_l2_pipe_stage failed global routing at 40 %, where its eleven tag array
 # macros sat in two rows 3 um from the top and bottom edges and the 3,735
 # ports could not get past the top left macro. Its macros are placed by hand
