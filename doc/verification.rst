@@ -1144,31 +1144,27 @@ every unit runs at the top level.
 Measured times
 ~~~~~~~~~~~~~~
 
-The table gives the step times of ``bash .ci/run`` on a clean clone, in
-seconds, wall and CPU time. Both runs on the release sources used two cores
-of a machine of eight cores and 24 GiB (``taskset -c 0,1``, ``JOBS=2``, an
-empty ``HOME``), while the other six cores ran up to nine layouts, the
-whole-top synthesis and the netlist checks, with the machine swapping at
-times. Every step passed in both. They took 3,833 s (63.9 min) and 3,898 s
-(65.0 min) in all, with ``apt-get`` and the Python packages. The last column
-is a run of earlier sources, before the fence register and express pick of
-the tile, on two cores of the same kind of machine beside lighter load, which
-took 1,720 s (28.7 min). The first four steps share the two cores, so their
-times are those of steps running side by side.
+The table gives the step times of ``bash .ci/run`` on a clean clone of the
+present sources, in seconds, wall and CPU time, with an empty ``HOME``. The
+run used ``JOBS=4`` on a machine of eight cores and 24 GiB while four to six
+layouts ran beside it. Every step passed, and the whole script took 1,430 s
+(23.8 min), with ``apt-get`` and the Python packages. The first five steps
+run side by side, so their times overlap. A run on two cores was not made on
+these sources. On the 1.0 sources two two-core runs beside heavier load took
+63.9 and 65.0 minutes.
 
-======================  ===================  ===================  ===================
-Step                    Release, first run   Release, second run  Earlier sources
-======================  ===================  ===================  ===================
-Lint                    188, 125             192, 126             130, 96
-Elab                    201, 75              179, 72              114, 43
-Model self-tests        39, 14               34, 13               19, 7
-Formal                  877, 1,451           806, 1,373           398, 647
-Planted faults          568, 1,064           638, 1,192           317, 608
-Coverage                2,350, 4,591         2,421, 4,664         988, 1,935
-Total of ``make ci``    3,795, 7,320         3,865, 7,440         1,703, 3,336
-======================  ===================  ===================  ===================
+======================  ===================
+Step                    Wall, CPU
+======================  ===================
+Lint                    98, 74
+Elab                    73, 32
+Model self-tests        11, 5
+RL_FORMAL top level     189, 264
+Formal                  490, 868
+Planted faults          133, 549
+Coverage                787, 2,252
+Total of ``make ci``    1,410, 4,044
+======================  ===================
 
-The CPU time of every step roughly doubled beside the heavier load, so the
-steps ran slower rather than waiting, and the two-core time of a machine with
-nothing else to do was not measured on the release sources. The longest proof
-was ``scope_fair``, 423 s and 400 s.
+The longest proof was ``scope_fair`` (308 s), then ``l2_pipe_replay_progress``
+(221 s).
