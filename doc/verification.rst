@@ -703,11 +703,11 @@ step unless its failure is the listed assertion within its bound.
 ==========================================  ======================  ====================
 Build                                       Lines                   Branches
 ==========================================  ======================  ====================
-Every unit suite and the top-level suite    3,350 of 3,354 (99.9%)  1,025 of 1,027 (99.8%)
+Every unit suite and the top-level suite    3,527 of 3,531 (99.9%)  1,077 of 1,079 (99.8%)
 ==========================================  ======================  ====================
 
-These figures are from the ``make coverage`` step of the two-core run of
-``bash .ci/run`` under Measured times, in which every unit test and every
+These figures are from the ``make coverage`` step of the run of ``bash
+.ci/run`` under Measured times, in which every unit test and every
 top-level test passed except the listed known failure
 ``test_target_fence_latency_warps``, whose data counts as well. The
 uncovered lines are in ``rl_l2_pipe_replay`` (lines 170, 171, 174 and 175,

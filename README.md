@@ -185,11 +185,14 @@ bank suites at those sizes too.
 
 ## Measured results
 
-Every figure of the first table was measured on the release sources, except
-the atomic ALU's loop slack, read by hand on an earlier run of the same
-sources (Synthesis and timing, Units alone). Targets, coverage,
-proofs and planted faults are from a two-core run of `bash .ci/run` on a clean
-clone, in which every step passed. The target tests ran in its `make
+Every figure of the first table was measured on the present sources, except
+the rows marked 1.0 sources, which were not repeated after the repairs of
+the fill stage, the replay queue, the request checker and the scope engine,
+and the synthesis rows of the crossbar, the port multiplexer and the atomic
+ALU, whose synthesized RTL has not changed since (the ALU's loop slack was
+read by hand, Synthesis and timing, Units alone). Targets, coverage, proofs
+and planted faults are from one run of `bash .ci/run` on a clean clone, in
+which every step passed. The target tests ran in its `make
 coverage` step, and `make test` runs them too. The fence latency of several warps is
 from the same suite, where its test is a listed known failure.
 
@@ -200,10 +203,10 @@ from the same suite, where its test is a listed known failure.
 | Hot-address relaxed FP32 adds from four ports to one word of a DRAM line | at least 0.9 atomics/cycle | 1.000 | `make test` (`test_target_hot_atomics`) |
 | Release fence latency, warps 0 to 11 of each CU each releasing after its own one-word stores, response ports at least 75% busy | at most 4 cycles | 4 cycles | `make test` (`test_target_fence_latency`) |
 | Fence latency, several warps of one CU releasing together, counted from the later of acceptance and the last older acknowledgment | at most 4 cycles | 5 cycles worst of 16,891 fences, 1 above 4 (known failure, held by the test to its bound of 21 cycles) | `make test` (`test_target_fence_latency_warps`) |
-| RTL line and branch coverage, unit and top-level suites, with the cover points of the verification note | at least 90% each, every cover point hit | 3,350 of 3,354 lines (99.9%), 1,025 of 1,027 branches (99.8%), 15 of 15 cover points (3 exclusions with reasons in `dv/coverage/exclusions.tsv`) | `make coverage` |
-| SymbiYosys proofs and covers | every one passes | 27 of 27 pass: 14 unbounded proofs, 3 bounded (depths 13, 32 and 64), 10 covers (longest `scope_fair`, 423 s) | `make formal` |
-| Planted faults | each caught, at most two waived | 38 rows: 34 caught, 2 waived, 2 proved equivalent | `make mutants` |
-| `bash .ci/run` on a clean clone, two cores (`taskset -c 0,1`, `JOBS=2`), layouts on the other six | half an hour aimed at, 120 minutes at most on two cores | 63.9 and 65.0 minutes in two runs, every step passing | `.ci/run` (`make ci`) |
+| RTL line and branch coverage, unit and top-level suites, with the cover points of the verification note | at least 90% each, every cover point hit | 3,527 of 3,531 lines (99.9%), 1,077 of 1,079 branches (99.8%), 15 of 15 cover points (4 exclusions with reasons in `dv/coverage/exclusions.tsv`) | `make coverage` |
+| SymbiYosys proofs and covers | every one passes | 28 of 28 pass: 14 unbounded proofs, 4 bounded (depths 13, 24, 32 and 64), 10 covers (longest `scope_fair`, 308 s) | `make formal` |
+| Planted faults | each caught, at most two waived | 38 rows: 35 caught, 1 waived, 2 proved equivalent | `make mutants` |
+| `bash .ci/run` on a clean clone, `JOBS=4` on eight cores beside four to six layouts | half an hour aimed at | 23.8 minutes, every step passing | `.ci/run` (`make ci`) |
 | `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 158,444, 28, +559 ps (scope engine, no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
 | `rl_l2_bank` synthesized alone | 3.125 ns clock | 223,410, 39, +555 ps (MSHR table, no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
