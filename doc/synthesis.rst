@@ -268,19 +268,19 @@ the core 1 µm inside it (``CORE_AREA``) instead of ``CORE_UTILIZATION``.
      - The ten of the parking table, placed by ``syn/rl_scope_macros.tcl``
        (``MACRO_PLACEMENT_TCL``)
      - Global routing failed at 40 % with the macros of the automatic
-       placement (see Layout runs)
+       placement
    * - ``rl_l2_pipe_stage``
      - 110 x 110
      - The eleven of the tag array, placed by
        ``syn/rl_l2_pipe_stage_macros.tcl``
      - 3,735 port bits. At 40 % the automatic placement put the macros in two
        rows 3 µm from the top and bottom edges, and global routing did not
-       clear its overflow (see Layout runs)
+       clear its overflow
    * - ``rl_l1_data``
      - 130 x 210
      - The four of the data array, placed by ``syn/rl_l1_data_macros.tcl``
      - Global routing failed at 40 % with the macros of the automatic
-       placement (see Layout runs)
+       placement
    * - ``rl_l2_pipe_data``
      - 205 x 205
      - The four data columns and the byte-valid array, placed by
@@ -669,25 +669,21 @@ slack, in the flow's timing or in the re-timed hold.
 Layout runs
 ~~~~~~~~~~~
 
-Every figure below is from ``make pnr PNR_DESIGN=<block>`` on a machine with
-eight cores and 24 GiB, shared with other layouts and builds, with
-two to six cores each (``PNR_CORES``). Cells after synthesis
-are those of the block synthesized alone in its run, and
-cells in the layout add the buffers and resized cells of placement, clock
-tree and timing repair, without taps and fillers. Slack is the flow's own at
-the end of the run, with parasitics extracted from the routed layout, and the
-re-timed hold is that of Reading the layout reports. The run time is the wall
-time of the run, and the memory the peak of its largest step. Runs on the
-release sources are marked so. The others were made on earlier sources whose
-RTL of the block, packages, SDC and clock tree script are those of the
-release. They were not repeated on the release sources, because the machine
-could not hold them beside the larger blocks.
+Every figure below is from ``make pnr PNR_DESIGN=<block>`` on the present
+sources with the seam budgets, on a machine with eight cores and 24 GiB,
+shared with up to seven other layouts and builds, with two cores each
+(``PNR_CORES=2``). Cells after synthesis are those of the block synthesized
+alone in its run, macros included, and cells in the layout add the buffers
+and resized cells of placement, clock tree and timing repair, without taps
+and fillers. Slack is the flow's own at the end of the run, with parasitics
+extracted from the routed layout, and the re-timed hold is that of Reading
+the layout reports. The run time is the wall time of the run, and the memory
+the peak of its largest step.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
-     - Sources
      - Cells after synthesis
      - Cells in the layout
      - Macros
@@ -697,143 +693,126 @@ could not hold them beside the larger blocks.
      - Worst setup slack WC / BC (ps)
      - Worst hold slack WC / BC (ps), re-timed
      - Run time, peak memory (GiB)
-   * - ``rl_l2_pipe_front``
-     - earlier, same block RTL
-     - 2,574
-     - 3,352
+   * - ``rl_l2_wt``
+     - 16,306
+     - 17,227
      - 0
-     - 9,574 (3.5 %)
-     - 4,558 of 4,558
+     - 5,776.7 (42.8 %)
+     - 18,202 of 18,202
      - 0
-     - +327.0 / +837.4
-     - +119.8 / +43.3, the same
-     - 28 min, 5.8
+     - +60.0 / +235.3
+     - +55.1 / +36.3, the same
+     - 38 min, 5.5
+   * - ``rl_l2_pipe_decide``
+     - 11,760
+     - 12,052
+     - 0
+     - 3,045.7 (41.3 %)
+     - 13,393 of 13,393
+     - 0
+     - +30.2 / +139.9
+     - +0.0 / +0.0, the same
+     - 40 min, 2.5
    * - ``rl_l2_pipe_replay``
-     - release
-     - 7,904
-     - 7,691
+     - 8,884
+     - 8,690
      - 0
-     - 2,752.1 (41.0 %)
-     - 7,726 of 7,726
+     - 3,045.7 (41.1 %)
+     - 8,719 of 8,719
      - 0
-     - +103.5 / +688.1
-     - +102.9 / +50.7, the same
-     - 34 min, 3.4
+     - +12.4 / +259.4
+     - +48.1 / +34.7, the same
+     - 28 min, 3.9
    * - ``rl_l2_pipe_stage``
-     - earlier, same block RTL
      - 5,824
-     - 10,995
+     - 11,010
      - 11
-     - 11,629 (35.7 %)
-     - 12,580 of 12,580
+     - 11,629.0 (35.7 %)
+     - 12,601 of 12,601
      - 0
-     - +693.9 / +990.7
-     - +49.3 / +3.9, the same
-     - 36 min, 6.2
+     - +27.8 / +109.5
+     - +12.3 / +2.2, the same
+     - 33 min, 6.0
    * - ``rl_l1_check``
-     - earlier, same block RTL
-     - 14,507
-     - 14,665
+     - 15,826
+     - 16,006
      - 0
-     - 4,974 (41.5 %)
-     - 15,030 of 15,030
+     - 5,243.8 (41.6 %)
+     - 16,353 of 16,353
      - 0
-     - +1,025.9 / +1,176.4
-     - +92.7 / +51.1, +90.5 / +51.1
-     - 57 min, 4.6
+     - +154.4 / +330.8
+     - +92.2 / +30.8, the same
+     - 30 min, 5.1
    * - ``rl_scope``
-     - release
-     - 13,270
-     - 15,869
+     - 13,486
+     - 16,739
      - 10
-     - 11,629.0 (36.3 %)
-     - 17,523 of 17,523
+     - 11,629.0 (36.8 %)
+     - 18,397 of 18,397
      - 0
-     - +392.5 / +833.0
-     - +39.0 / +48.9, the same
-     - 198 min, 6.4
+     - +18.1 / +116.2
+     - +8.8 / +1.2, the same
+     - 42 min, 6.5
+   * - ``rl_l1_mshr``
+     - 7,785
+     - 7,455
+     - 0
+     - 2,690.2 (40.3 %)
+     - 7,402 of 7,402
+     - 0
+     - +62.0 / +295.0
+     - +78.9 / +32.6, the same
+     - 23 min, 3.1
    * - ``rl_l1_fill``
-     - release
-     - 7,820
-     - 9,198
+     - 7,819
+     - 9,181
      - 0
      - 4,603.8 (27.2 %)
-     - 9,702 of 9,702
+     - 9,677 of 9,677
      - 0
-     - +529.5 / +898.2
-     - +104.0 / +51.6, the same
-     - 75 min, 4.5
+     - +17.1 / +271.9
+     - +94.6 / +31.0, the same
+     - 26 min, 3.9
    * - ``rl_l1_rsp``
-     - earlier, same block RTL
      - 24,239
-     - 25,803
+     - 25,789
      - 0
-     - 8,652 (43.0 %)
-     - 27,397 of 27,397
+     - 8,651.8 (43.0 %)
+     - 27,388 of 27,388
      - 0
-     - +946.2 / +1,100.0
-     - +95.1 / +51.4, +87.0 / +51.4
-     - 166 min, 7.4
+     - +85.6 / +250.9
+     - +37.5 / +28.3, the same
+     - 49 min, 7.8
    * - ``rl_l1_xreq``
-     - earlier, same block RTL
      - 6,536
-     - 7,459
+     - 7,456
      - 0
-     - 2,370 (43.7 %)
-     - 7,990 of 7,990
+     - 2,369.8 (43.9 %)
+     - 7,986 of 7,986
      - 0
-     - +970.1 / +1,118.4
-     - +103.9 / +51.5, the same
-     - 50 min, 2.4
+     - +50.0 / +154.9
+     - +0.0 / +0.0, the same
+     - 19 min, 5.6
    * - ``rl_l1_data``
-     - earlier, same block RTL
      - 88
-     - 2,214
+     - 4,773
      - 4
-     - 26,596 (42.6 %)
-     - 4,285 of 4,285
+     - 26,595.8 (43.3 %)
+     - 6,844 of 6,844
      - 0
-     - +1,776.0 / +1,834.8
-     - +88.4 / +103.4, +77.8 / +92.8
-     - 44 min, 5.8
+     - +230.5 / +254.1
+     - +20.7 / +0.2, the same
+     - 17 min, 6.3
 
 Every block in the table passes ``make pnr``: every net routed, no router
 DRC violation and no negative setup or hold slack at either corner, also
 with the routed input latency, and with the reset timed like any other input.
+A hold slack of +0.0 ps is a path that the hold repair brought to exactly
+zero. ``rl_l1_data`` has its hold repair's buffer limit raised to the
+largest share, because its few cells drive the write data pins of its
+macros straight from a seam (see ``syn/config.mk``).
 
-``rl_scope`` passes on the release sources with the floorplan of Layout.
-Most of its 198 minutes went to detailed routing while the machine swapped
-under other layouts. Its 13,270 cells after synthesis count its ten macros,
-which the 12,649 of its earlier pass (see Earlier runs) left out. Its inputs
-were given 103.0 ps after the clock tree, the routed
-tree has 106.3 ps at the least, and the re-timed hold is the flow's own.
-
-
-``rl_l1_rsp`` had its inputs given 112.0 ps after the clock tree and a routed
-tree of 103.9 ps at the least, so its re-timed hold is +87.0 ps at the slow
-corner and +51.4 ps at the fast one, below the flow's own +95.1 ps. Its
-detailed routing ran while the machine was swapping under four other layouts,
-which is most of its run time. ``rl_l1_data`` failed global routing with the
-automatic macro placement (total overflow 7,415, 5,282 of it on M6) and
-passes with the floorplan of Layout. Its re-timed hold is +77.8 ps and
-+92.8 ps with the routed 76.3 ps on its inputs. Its cells after synthesis are
-the column multiplexers and the four macros. ``rl_l1_check`` has its re-timed
-hold at +90.5 ps and +51.1 ps with the routed 84.8 ps on its inputs.
-
-``rl_l2_pipe_front`` had its inputs given 26.0 ps after the clock tree (three
-quarters of 35.3 ps), and the routed tree has 33.0 ps at the least, so the
-re-timed hold is the flow's own. The hold repair after its clock tree found no
-violation. Its core is nearly empty because of its ports (see Layout), and
-detailed routing took 20 of its 28 minutes and the peak memory of the run.
-``rl_l2_pipe_stage`` had its inputs given 122.0 ps (three quarters of
-163.8 ps), and the routed tree has 127.1 ps at the least. The hold repair
-after its clock tree added 1,309 buffers for 882 endpoints, which is most of
-the growth from synthesis to layout. ``rl_l2_pipe_replay`` had its inputs
-given 66.0 ps and a routed tree of 67.4 ps at the least, and ``rl_l1_fill``
-76.0 ps and 80.4 ps, so the re-timed hold of both is the flow's own.
-
-Seven blocks have no passing layout. The table gives how far each run came
-and the best figures.
+The other blocks have no passing layout with the seam budgets.
 
 .. list-table::
    :header-rows: 1
@@ -843,108 +822,19 @@ and the best figures.
      - Runs
    * - ``rl_l2_mshr``
      - 34,713
-     - The first run stopped in the hold repair after the clock tree, at the
-       flow's buffer limit. The second routed clean on earlier sources (see
-       Earlier runs) but failed the input latency check by 3.3 ps. The run
-       on the release sources reached detailed routing (half of its first
-       iteration, 9.8 GB) and was stopped to give its memory to the smaller
-       blocks.
-   * - ``rl_l2_wt``
-     - 16,306
-     - Routed clean on earlier sources before the inputs took the clock tree
-       latency (see Earlier runs). The run on the release sources was in
-       detailed routing when these figures were taken.
+     - Not laid out with the seam budgets. Its run was stopped in the clock tree step to leave memory to the smaller blocks, because an earlier run of it took up to 14.5 GiB and 115 minutes on six cores.
+   * - ``rl_l2_pipe_front``
+     - 2,574
+     - Two runs routed every net with no router violation and met hold (+0.0 ps at both corners), but missed setup at WC: -1.1 ps in the first (+110.0 ps at BC, 3,453 cells in the layout, 4,659 nets) and -4.0 ps in the second, whose timing repairs aimed 30 ps past zero (``SETUP_SLACK_MARGIN``). The worst path runs from ``i_replay_desc`` through the block to ``o_issue``, a path through two seams that its budgets give about 440 ps, and the block's cells are spread thin over the die its ports need.
    * - ``rl_l2_pipe_input``
      - 38,017
-     - Stopped in detailed routing in every run, the last on the release
-       sources at a fifth of its first iteration, to give its memory to the
-       smaller blocks. Global routing had no overflow.
-   * - ``rl_l2_pipe_decide``
-     - 10,580
-     - The run on the release sources routed every net with no router
-       violation (12,755 cells in the layout, 196 minutes, 1.8 GiB), but
-       misses setup at the slow corner by 369.1 ps (+478.9 ps at the fast
-       one, hold +93.8 ps at both). Its worst path runs from ``i_p4`` through
-       the P2 decision to ``o_pass`` in 1,619 ps, and a block without
-       registers has only the 1,250 ps between the two port budgets. In the
-       synthesis of the whole bank, where the path runs between the real
-       registers of its neighbors, the bank has no failing endpoint.
+     - Not laid out with the seam budgets. Its run was not started, because it needs hours of detailed routing beside the others, and every earlier run, with the former budgets, was stopped in detailed routing for memory.
    * - ``rl_l2_pipe_data``
      - 33,890
-     - The first run, on the release sources with the floorplan of Layout,
-       was in detailed routing when these figures were taken.
+     - Not laid out with the seam budgets. Its run was stopped in global placement to leave memory to the smaller blocks. No earlier run of it finished either.
    * - ``rl_l1_lookup``
      - 16,568
-     - An earlier run was stopped at the start of detailed routing. The run
-       on the release sources was in detailed routing when these figures
-       were taken.
-   * - ``rl_l1_mshr``
-     - 7,785
-     - The first run, on the release sources, was in detailed routing when
-       these figures were taken.
-
-Earlier runs
-~~~~~~~~~~~~
-
-The first run of ``rl_scope`` stopped in the hold repair after its clock
-tree, at the flow's buffer limit, with 843 endpoints of up to -61 ps left, and
-the first run of ``rl_l2_mshr`` stopped there too, with 4,123 endpoints of up
-to -137 ps. That led to the input latency described under Constraints. A later
-run of ``rl_scope`` passed the clock tree, where its inputs changed 275.2 ps
-after the edge (tree latency 158.8 ps), but global routing ended with
-congestion: 53 overflowed edges, most on M5 and M6, in a core of 9,792 µm² at
-40 % utilization with the macros of the automatic placement. The router's
-congestion report (``congestion.rpt``) put every overflowed cell in the top
-third of the core. The automatic placement had put five macros in a row along
-the bottom edge and five along the top one, 2 µm from the core's edge and
-4 µm apart, and the top row lay under 604 ports of the top edge (mostly
-``i_req``, ``o_req`` and ``i_err_rsp``), with two pin edges facing each other
-across a 4 µm channel. The floorplan of Layout ended global routing with no
-overflow, with 140,499 µm of wire against 228,717 µm before, and the block
-then passed ``make pnr`` on the tile before the fence register of the request
-checker and the express pick of the scope engine: 12,649 cells after
-synthesis without the macros, 15,138 in the layout, +385.7 / +821.5 ps setup
-and +48.2 / +19.7 ps hold, the re-timed hold the flow's own.
-
-The second run of ``rl_l2_mshr`` routed every net with no router violation,
-+472.6 / +900.1 ps setup and +59.7 / +20.1 ps hold, in 115 minutes and at
-most 14.5 GiB (85 minutes of it in detailed routing, with ``PNR_CORES=6``).
-It was laid out before the final report step timed hold again. Its inputs
-were given 149.0 ps of clock latency after the clock tree (three quarters of
-199.0 ps), and the smallest latency of the routed tree is 145.7 ps, so
-``syn/pnr_report.py`` rejected it by 3.3 ps, and its hold with 145.7 ps on
-the inputs was never timed. The hold repair after its clock tree added 1,935
-buffers for 2,923 endpoints, most of them in the write-back buffer and the
-host read queue, which take whole lines and beats from their ports.
-
-``rl_l2_wt`` routed every net with no router violation, +940.4 / +1,103.8 ps
-setup and +39.7 / +51.4 ps hold, 16,306 cells after synthesis and 18,490 in
-the layout, before the inputs' earliest change took the clock tree latency
-(see Constraints). It then had 156.25 ps, which asks more of its hold repair
-than the present setting, and its work folder has no
-``4_rl_io_latency.rpt``.
-
-The first run of ``rl_l2_pipe_stage`` had the default floorplan, a core of
-9,192 µm² at 40 %, in which the automatic macro placement put the eleven tag
-array macros in two rows 3 µm from the top and bottom edges. Global routing
-ran all 30 extra iterations and still had an overflow of 30 in 26 cells of its
-grid, every one vertical, 23 of them at the left edge just below the top left
-macro, where the pins of ``i_p1_ways``, ``o_p2_ways`` and ``o_p3`` to ``o_p5``
-sit 3 µm from it. With the floorplan of Layout, global routing had no
-overflow after 3 extra iterations.
-
-The first run of ``rl_l1_fill`` on the release sources stopped in pin
-placement, because its 2,268 ports need more positions than the 2,220 of the
-die that 40 % utilization gave it (55 µm a side). It passes with the die of
-Layout, 70 µm a side.
-
-The first attempt at a layout took the whole bank at the layout sizes (``make
-pnr PNR_DESIGN=rl_l2_bank`` as the target was then). Its floorplan had a core
-of 91,348 µm² for 40 % utilization, and before placement, with the reset
-timed, the worst setup slack at the slow corner was +745.8 ps, on a path from
-``i_gen`` into the MSHR entry table. It was stopped in global placement after
-25 minutes, because a route of 148,000 cells would have needed more memory
-and time than were left.
+     - Its one run with the seam budgets routed every net with no router violation (18,426 cells in the layout, 19,067 nets) and met hold (+34.1 / +23.4 ps), but missed setup by 1,248.8 ps at WC and 1,108.1 ps at BC. The worst path runs from ``i_look_full`` through the block to ``o_forward``, and the block's budget table puts the boundary of ``o_forward`` (709.5 ps) before that of ``i_look_full`` (1,696.9 ps). The synthesized tile that ``make budgets`` times gave ``o_forward`` an early arrival. Why that path through the block is missing from the tile's timing was not traced, and the tables need a check of every path through a block between two seams.
 
 Netlist simulation
 ------------------

@@ -7,12 +7,16 @@ cluster, written in SystemVerilog for ASAP7 at 320 MHz. Each compute unit has a
 programmable host window is cached with generation tags and written through to
 an AXI4 host port. An APB register block reports errors and counts traffic.
 
-This is release 1.0, and the ID register reads version 1.0. Every feature of
-the requirements is built, and no test of the suites shows data corruption or
-a hang. The sign-off of the release is not complete: `make pnr` has passed on
-nine of the sixteen blocks of the tile and the bank, the fence latency of
-several warps of one CU misses its target, and `.ci/run` took over an hour
-on two cores of a loaded machine (see Known issues).
+These are the sources of release 1.0 with the repairs made since, and the ID
+register reads version 1.0. Every feature of the requirements is built, and
+no test of the suites shows data corruption or a hang. The repairs keep a
+failed L1 fill from overwriting a valid sector, stop the replay queue from
+passing an entry over for ever under a window hold, keep assertions from
+comparing across a reset, report release waits of any length, and give the
+layout blocks seam budgets that add up to one cycle. The sign-off is not
+complete: `make pnr` passes on eleven of the sixteen blocks of the tile and
+the bank, and the fence latency of several warps of one CU misses its target
+(see Known issues).
 
 ```
  CU0..CU3 request (valid/ready) / response (valid, no ready)
@@ -218,78 +222,72 @@ from the same suite, where its test is a listed known failure.
 Synthesis figures are before placement, with no wire delay.
 
 The tile and the bank are laid out unit by unit at the `RL_LAYOUT` sizes, as
-sixteen blocks from one `syn/config.mk` and one SDC. Each row below is `make
-pnr PNR_DESIGN=<block>` after detailed routing, with parasitics extracted
-from the routed block. The sign-off is every signal net routed, no router DRC
-violation and no negative setup or hold slack at WC and BC at 3.125 ns, hold
-also with the inputs' clock latency taken from the routed tree. Six passing
-blocks were laid out on earlier sources with the same RTL of the block,
-packages, SDC and clock tree script, and were not run again on the release
-sources. Run times, peak memory and the earlier runs are in Synthesis and
-timing, Layout runs.
+sixteen blocks from one `syn/config.mk` and one SDC, with the seam budgets of
+`syn/budgets`. Each row below is `make pnr PNR_DESIGN=<block>` on the present
+sources after detailed routing, with parasitics extracted from the routed
+block. The sign-off is every signal net routed, no router DRC violation and
+no negative setup or hold slack at WC and BC at 3.125 ns, hold also with the
+inputs' clock latency taken from the routed tree. Run times and peak memory
+are in Synthesis and timing, Layout runs.
 
 | Block | Cells (synthesis / layout) | Macros | Signal nets routed | Router DRC violations | Worst setup WC / BC (ps) | Worst hold WC / BC (ps) | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rl_l2_wt` | 16,306 / 18,490 | 0 | 19,458 of 19,458 | 0 | +940 / +1,104 | +40 / +51 | miss: routed on earlier sources with the inputs at 156.25 ps, before the re-timed hold; the run on the release sources was in detailed routing when these figures were taken |
-| `rl_l2_mshr` | 34,713 / 38,346 | 8 | 39,952 of 39,952 | 0 | +473 / +900 | +60 / +20 | miss: routed on earlier sources, rejected by the input latency check by 3.3 ps; the run on the release sources was stopped in detailed routing |
-| `rl_l2_pipe_front` | 2,574 / 3,352 | 0 | 4,558 of 4,558 | 0 | +327 / +837 | +120 / +43 | pass, on earlier sources with the same block RTL |
-| `rl_l2_pipe_decide` | 10,580 / 12,755 | 0 | 14,096 of 14,096 | 0 | -369 / +479 | +94 / +94 | miss: setup at WC, on a path from `i_p4` to `o_pass` of 1,619 ps against the 1,250 ps left between the two port budgets; one run |
-| `rl_l2_pipe_replay` | 7,904 / 7,691 | 0 | 7,726 of 7,726 | 0 | +104 / +688 | +103 / +51 | pass |
-| `rl_l2_pipe_input` | 38,017 / – | 0 | – | – | – | – | miss: stopped in detailed routing in every run |
-| `rl_l2_pipe_data` | 33,890 / – | 5 | – | – | – | – | miss: the first run, on the release sources, was in detailed routing when these figures were taken |
-| `rl_l2_pipe_stage` | 5,824 / 10,995 | 11 | 12,580 of 12,580 | 0 | +694 / +991 | +49 / +4 | pass, on earlier sources with the same block RTL |
-| `rl_l1_check` | 14,507 / 14,665 | 0 | 15,030 of 15,030 | 0 | +1,026 / +1,176 | +93 / +51 (re-timed +91 / +51) | pass, on earlier sources with the same block RTL |
-| `rl_scope` | 13,270 / 15,869 | 10 | 17,523 of 17,523 | 0 | +393 / +833 | +39 / +49 | pass |
-| `rl_l1_lookup` | 16,568 / – | 2 | – | – | – | – | miss: the run on the release sources was in detailed routing when these figures were taken |
-| `rl_l1_mshr` | 7,785 / – | 0 | – | – | – | – | miss: the first run, on the release sources, was in detailed routing when these figures were taken |
-| `rl_l1_fill` | 7,820 / 9,198 | 0 | 9,702 of 9,702 | 0 | +530 / +898 | +104 / +52 | pass |
-| `rl_l1_rsp` | 24,239 / 25,803 | 0 | 27,397 of 27,397 | 0 | +946 / +1,100 | +95 / +51 (re-timed +87 / +51) | pass, on earlier sources with the same block RTL |
-| `rl_l1_xreq` | 6,536 / 7,459 | 0 | 7,990 of 7,990 | 0 | +970 / +1,118 | +104 / +52 | pass, on earlier sources with the same block RTL |
-| `rl_l1_data` | 88 / 2,214 | 4 | 4,285 of 4,285 | 0 | +1,776 / +1,835 | +88 / +103 (re-timed +78 / +93) | pass, on earlier sources with the same block RTL |
+| `rl_l2_wt` | 16,306 / 17,227 | 0 | 18,202 of 18,202 | 0 | +60.0 / +235.3 | +55.1 / +36.3 | pass |
+| `rl_l2_mshr` | 34,713 / – | – | – | – | – | – | miss: not laid out with the seam budgets, its run stopped in the clock tree step to leave memory to the smaller blocks (an earlier run took up to 14.5 GiB) |
+| `rl_l2_pipe_front` | 2,574 / 3,453 | 0 | 4,659 of 4,659 | 0 | -1.1 / +110.0 | +0.0 / +0.0 | miss: setup at WC in two runs with the seam budgets, -1.1 ps in the first (these figures) and -4.0 ps in the second, whose repairs aimed 30 ps past zero, on the path from `i_replay_desc` through the block to `o_issue` |
+| `rl_l2_pipe_decide` | 11,760 / 12,052 | 0 | 13,393 of 13,393 | 0 | +30.2 / +139.9 | +0.0 / +0.0 | pass |
+| `rl_l2_pipe_replay` | 8,884 / 8,690 | 0 | 8,719 of 8,719 | 0 | +12.4 / +259.4 | +48.1 / +34.7 | pass |
+| `rl_l2_pipe_input` | 38,017 / – | – | – | – | – | – | miss: not laid out with the seam budgets (not started), and every earlier run was stopped in detailed routing for memory |
+| `rl_l2_pipe_data` | 33,890 / – | – | – | – | – | – | miss: not laid out with the seam budgets, its run stopped in global placement to leave memory to the smaller blocks |
+| `rl_l2_pipe_stage` | 5,824 / 11,010 | 11 | 12,601 of 12,601 | 0 | +27.8 / +109.5 | +12.3 / +2.2 | pass |
+| `rl_l1_check` | 15,826 / 16,006 | 0 | 16,353 of 16,353 | 0 | +154.4 / +330.8 | +92.2 / +30.8 | pass |
+| `rl_scope` | 13,486 / 16,739 | 10 | 18,397 of 18,397 | 0 | +18.1 / +116.2 | +8.8 / +1.2 | pass |
+| `rl_l1_lookup` | 16,568 / 18,426 | 2 | 19,067 of 19,067 | 0 | -1,248.8 / -1,108.1 | +34.1 / +23.4 | miss: setup in its one run with the seam budgets, on the path from `i_look_full` through the block to `o_forward`, whose budgets put the output's boundary (709.5 ps) before the input's (1,696.9 ps) |
+| `rl_l1_mshr` | 7,785 / 7,455 | 0 | 7,402 of 7,402 | 0 | +62.0 / +295.0 | +78.9 / +32.6 | pass |
+| `rl_l1_fill` | 7,819 / 9,181 | 0 | 9,677 of 9,677 | 0 | +17.1 / +271.9 | +94.6 / +31.0 | pass |
+| `rl_l1_rsp` | 24,239 / 25,789 | 0 | 27,388 of 27,388 | 0 | +85.6 / +250.9 | +37.5 / +28.3 | pass |
+| `rl_l1_xreq` | 6,536 / 7,456 | 0 | 7,986 of 7,986 | 0 | +50.0 / +154.9 | +0.0 / +0.0 | pass |
+| `rl_l1_data` | 88 / 4,773 | 4 | 6,844 of 6,844 | 0 | +230.5 / +254.1 | +20.7 / +0.2 | pass |
 
 ## Known issues
 
 Release sign-off:
 
-- `make pnr` has passed on nine of the sixteen blocks (`rl_l2_pipe_front`,
-  `rl_l2_pipe_replay`, `rl_l2_pipe_stage`, `rl_l1_check`, `rl_scope`,
-  `rl_l1_fill`, `rl_l1_rsp`, `rl_l1_xreq`, `rl_l1_data`). A layout of a
-  35,000-cell block needs two hours or more of detailed routing and up to
-  14.5 GiB, so only a few blocks fit beside each other on a 24 GiB machine,
-  and these runs did not finish:
-  - `rl_l2_mshr` missed in two runs, first in the hold repair after its clock
-    tree at the flow's buffer limit, then by 3.3 ps in the input latency
-    check after routing clean (+473 / +900 ps setup, +60 / +20 ps hold, its
-    best figures). Its run on the release sources was stopped in detailed
-    routing for memory.
-  - `rl_l2_pipe_input` was stopped in detailed routing in every run, for
-    memory, and has no routed figures.
-  - `rl_l2_wt` routed clean on earlier sources before the inputs took the
-    clock tree latency (+940 / +1,104 ps setup, +40 / +51 ps hold). Its run on
-    the release sources, like the first runs of `rl_l2_pipe_data` and
-    `rl_l1_mshr` and the run of `rl_l1_lookup`, was in detailed routing when
-    these figures were taken.
-  - `rl_l2_pipe_decide`, which holds no register, routed clean in its first
-    run but misses setup at WC by 369 ps (+479 ps at BC, hold +94 ps): its
-    path from `i_p4` to `o_pass` takes 1,619 ps against the 1,250 ps left
-    between the two port budgets. The bank synthesized whole, where that path
-    runs between real registers, has no failing endpoint.
-- Six of the passing layouts (`rl_l2_pipe_front`, `rl_l2_pipe_stage`,
-  `rl_l1_check`, `rl_l1_rsp`, `rl_l1_xreq`, `rl_l1_data`) were made on
-  earlier sources with the same block RTL, packages, SDC and clock tree
-  script, and were not repeated on the release sources.
-- Paths between blocks are timed in each block against the SDC's port
-  budgets, not end to end with wires. End-to-end paths of the tile and the
-  bank are timed only before placement (`make synth SYN_DESIGN=rl_l1`,
-  `SYN_DESIGN=rl_l2_bank`).
-- `bash .ci/run` on two cores took 63.9 and 65.0 minutes in two runs on the
-  release sources, over twice the half hour that the requirements aim at for
-  CI (Verification and sign-off) and over an hour, while the other six cores
-  ran layouts and synthesis under memory pressure. The CPU
-  time of `make ci` was 7,320 and 7,440 s, against 3,336 s in a 28.7-minute
-  two-core run of earlier sources beside lighter load, so the steps
-  themselves ran about twice as slowly. No step was made cheaper for these
-  runs, and a two-core run on an idle machine was not made.
+- `make pnr` passes with the seam budgets on eleven of the sixteen blocks
+  (`rl_l2_wt`, `rl_l2_pipe_decide`, `rl_l2_pipe_replay`, `rl_l2_pipe_stage`,
+  `rl_l1_check`, `rl_scope`, `rl_l1_mshr`, `rl_l1_fill`, `rl_l1_rsp`,
+  `rl_l1_xreq`, `rl_l1_data`). The other blocks
+  have no passing layout with them:
+  - `rl_l2_pipe_front` routed clean and met hold in two runs but missed setup
+    at WC, by 1.1 ps in the first (+110.0 ps at BC) and by 4.0 ps in the
+    second, whose timing repairs aimed 30 ps past zero. Its worst path runs
+    from `i_replay_desc` through the block to `o_issue`, which its seam
+    budgets give about 440 ps.
+  - `rl_l2_mshr`, `rl_l2_pipe_data` and `rl_l2_pipe_input` were not laid out
+    with the seam budgets. Each needs hours of detailed routing and up to
+    14.5 GiB (`rl_l2_mshr` in an earlier run), so the runs of the first two
+    were stopped early to leave memory to the smaller blocks, and the third
+    was not started. No run of `rl_l2_pipe_data` or `rl_l2_pipe_input` has
+    finished with any budgets.
+  - `rl_l1_lookup` routed clean and met hold in its one run with the seam
+    budgets but missed setup by 1,248.8 ps at WC (1,108.1 ps at BC), on the
+    path from `i_look_full` through the block to `o_forward`. Its budget
+    table puts the boundary of `o_forward` (709.5 ps) before that of
+    `i_look_full` (1,696.9 ps), because the synthesized tile that `make
+    budgets` times gave `o_forward` an early arrival. Why that path through
+    the block is missing from the tile's timing was not traced, and the
+    tables need a check of every path through a block between two seams.
+- The seam budgets count from the clock at each block's earliest register, so
+  they hold for a tile or bank whose clock tree balances the blocks there. No
+  assembled tile or bank was laid out, so that balance is not checked, and
+  end-to-end paths of the tile and the bank are timed only before placement
+  (`make synth SYN_DESIGN=rl_l1`, `SYN_DESIGN=rl_l2_bank`).
+- The whole top and the netlist checks (`make synth`, `make netlist`) were
+  not repeated after the repairs. The tile and the bank were synthesized
+  alone on the present sources, with no failing endpoint.
+- `bash .ci/run` took 23.8 minutes with `JOBS=4` on eight cores beside four
+  to six layouts. A run on two cores was not made on these sources, and on
+  the 1.0 sources two such runs took over an hour.
 
 Targets:
 
