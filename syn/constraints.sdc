@@ -57,7 +57,7 @@ if {[llength $reset_port] > 0} {
 if {[info exists ::env(RL_SIZE)] && $::env(RL_SIZE) eq "RL_LAYOUT"} {
   source [file join $::env(RL_ROOT) syn pnr_latency.tcl]
   rl_seam_delays ""
-  set budget_table [file join $::env(RL_ROOT) syn budgets $::env(DESIGN_NAME).tcl]
+  set budget_table [file join $::rl_budget_dir $::env(DESIGN_NAME).tcl]
   if {[file exists $budget_table]} {
     source $budget_table
     foreach name $rl_seam_constants {

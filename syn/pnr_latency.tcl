@@ -20,12 +20,14 @@ proc rl_smallest_clock_latency {} {
   return $smallest
 }
 
-# Data inputs of the block that are inputs of its unit as well. The seams to
-# other blocks, listed in the block's budget table, take no tree latency, and
-# the inputs tied to a constant are not timed (see the SDC).
-# Global, because the flow sources this file inside a procedure
+# Folder of the seam budget tables, global because the flow sources this file
+# inside a procedure
 set ::rl_budget_dir [file join [file dirname [file normalize [info script]]] budgets]
 
+# Data inputs of the block that are inputs of its unit as well. The seams to
+# other blocks, listed in the block's budget table, count from the clock at
+# the block's earliest register instead (rl_seam_delays), and the inputs tied
+# to a constant are not timed (see the SDC).
 proc rl_unit_inputs {} {
   set inputs [all_inputs -no_clocks]
   set table [file join $::rl_budget_dir $::env(DESIGN_NAME).tcl]
