@@ -201,8 +201,10 @@ synth:
 
 # Layout on ASAP7 at the RL_LAYOUT sizes, outside CI, unit by unit: the bank's
 # and then the tile's blocks, each in a folder of its own under PNR_BUILD, up to
-# the flow's final report. Every block is tried; the target fails at the end if
-# any block failed its flow or its sign-off figures.
+# the flow's final report. After synthesis every path from an input of the block
+# to an output must fit between their budgets (syn/budgets.py --check) before
+# the layout starts. Every block is tried; the target fails at the end if any
+# block failed its flow, that check or its sign-off figures.
 PNR_BANK   = rl_l2_wt rl_l2_mshr rl_l2_pipe_front rl_l2_pipe_decide rl_l2_pipe_replay rl_l2_pipe_input rl_l2_pipe_data \
              rl_l2_pipe_stage
 PNR_TILE   = rl_l1_check rl_scope rl_l1_lookup rl_l1_mshr rl_l1_fill rl_l1_rsp rl_l1_xreq rl_l1_data
@@ -233,7 +235,9 @@ pnr:
 	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }
 	failed=; for design in $(PNR_DESIGN); do \
 	  mkdir -p $(PNR_BUILD)/$$design; \
-	  if $(PNR_FLOW) logs/asap7/$$design/base/6_report.log && \
+	  if $(PNR_FLOW) synth vars && \
+	     FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/budgets.py --check $$design $(PNR_BUILD)/$$design && \
+	     $(PNR_FLOW) logs/asap7/$$design/base/6_report.log && \
 	     $(PYTHON) syn/pnr_report.py --work $(PNR_BUILD)/$$design --design $$design; then :; \
 	  else failed="$$failed $$design"; fi; \
 	done; \

@@ -134,6 +134,27 @@ puts "@end"
 """
 
 
+# Every path from an input of a block to one of its outputs, in the block
+# synthesized alone with its own SDC (and so its budget table): the worst of
+# each output, with its input
+CHECK_SCRIPT = r"""
+suppress_msg 1212
+source {vars}
+foreach lib $env(WC_LIB_FILES) {{
+  read_liberty $lib
+}}
+read_verilog {netlist}
+link_design {design}
+read_sdc {sdc}
+set ends [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -path_delay max \
+            -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint]
+foreach end $ends {{
+  puts "@through [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]] [get_property $end slack]"
+}}
+puts "@end [llength $ends]"
+"""
+
+
 class BudgetError(Exception):
     pass
 
@@ -154,23 +175,22 @@ def number(text):
     return value if math.isfinite(value) else None
 
 
-def run_sta(sta, work, design, blocks, platform, variant):
+def run_sta(sta, work, design, platform, variant, template, name, **fields):
+    """Run an OpenSTA script on the synthesis of design in the ORFS folder work."""
     work = work.resolve()
     objects = work / "objects" / platform / design / variant
     results = work / "results" / platform / design / variant
-    script = objects / "rl_budgets.tcl"
+    script = objects / f"{name}.tcl"
     script.write_text(
-        STA_SCRIPT.format(
+        template.format(
             vars=require(objects / "vars.tcl"),
             netlist=require(results / "1_2_yosys.v"),
             sdc=require(results / "1_synth.sdc"),
             design=design,
-            blocks=" ".join(blocks),
-            launch=LAUNCH,
-            crossing=CROSSING,
+            **fields,
         )
     )
-    log = objects / "rl_budgets.log"
+    log = objects / f"{name}.log"
     with log.open("w") as out:
         status = subprocess.run([sta, "-no_init", "-no_splash", "-exit", str(script)],
                                 stdout=out, stderr=subprocess.STDOUT, check=False)
@@ -289,6 +309,57 @@ def budgets(instances, outputs, notes):
     return tables, results
 
 
+def through_paths(log):
+    """Worst path of every block output that an input reaches, as (input, output, slack)."""
+    paths = []
+    count = None
+    for line in log.read_text().splitlines():
+        fields = line.split()
+        if not fields or not fields[0].startswith("@"):
+            continue
+        if fields[0] == "@through" and len(fields) == 4 and count is None:
+            slack = number(fields[3])
+            if slack is None:
+                raise BudgetError(f"{log}: no slack on {fields[1]} -> {fields[2]}")
+            paths.append((fields[1], fields[2], slack))
+        elif fields[0] == "@end" and len(fields) == 2 and count is None:
+            count = int(fields[1])
+        else:
+            raise BudgetError(f"{log}: unparsed line: {line!r}")
+    if count is None:
+        raise BudgetError(f"{log}: cut short")
+    if count != len(paths):
+        raise BudgetError(f"{log}: {count} paths found, {len(paths)} listed")
+    return paths
+
+
+def check(sta, design, work, platform, variant):
+    """Fail when a path through the block does not fit between its budgets.
+
+    The tables come from the unit, where synthesis may have found a block
+    output independent of an input and left no path between them. The block
+    synthesized alone may keep such a path, and its two seams then give it
+    less than its delay, or even a negative time. Before placement every path
+    from an input to an output must have positive slack.
+    """
+    log = run_sta(sta, work, design, platform, variant, CHECK_SCRIPT, "rl_through")
+    paths = through_paths(log)
+    failing = sorted((path for path in paths if path[2] < 0), key=lambda path: path[2])
+    worst = min(paths, key=lambda path: path[2]) if paths else None
+    if worst is None:
+        print(f"{design}: no path from an input to an output")
+    else:
+        print(f"{design}: {len(paths)} outputs reached from an input, worst slack "
+              f"{worst[2]:.1f} ps ({worst[0]} -> {worst[1]})")
+    for source, sink, slack in failing[:10]:
+        print(f"  {source} -> {sink}: {slack:.1f} ps")
+    if failing:
+        print(f"budgets: {design} has {len(failing)} outputs whose paths from an input miss their "
+              f"budgets before placement", file=sys.stderr)
+        return 1
+    return 0
+
+
 def port_key(port):
     name, _, index = port.partition("[")
     return (name, int(index.rstrip("]")) if index else -1)
@@ -314,10 +385,13 @@ def write_table(path, table, design):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--unit", nargs=3, action="append", required=True,
+    parser.add_argument("--unit", nargs=3, action="append", default=[],
                         metavar=("DESIGN", "WORK", "BLOCKS"),
                         help="unit, ORFS WORK_HOME of its synthesis, and its blocks separated by spaces")
-    parser.add_argument("--out", required=True, type=Path, help="folder of the budget tables")
+    parser.add_argument("--out", type=Path, help="folder of the budget tables")
+    parser.add_argument("--check", nargs=2, action="append", default=[], metavar=("DESIGN", "WORK"),
+                        help="block and ORFS WORK_HOME of its synthesis alone: check its paths "
+                             "from an input to an output against its budget table")
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--variant", default="base")
     parser.add_argument("--sta", default="sta", help="OpenSTA executable")
@@ -326,13 +400,25 @@ def main():
     if not os.environ.get("FLOW_HOME"):
         print("budgets: FLOW_HOME must name OpenROAD-flow-scripts' flow folder", file=sys.stderr)
         return 2
-    args.out.mkdir(parents=True, exist_ok=True)
+    if not args.unit and not args.check:
+        parser.error("give --unit or --check")
+    if args.unit and args.out is None:
+        parser.error("--unit needs --out")
     status = 0
+    for design, work in args.check:
+        try:
+            status |= check(args.sta, design, Path(work), args.platform, args.variant)
+        except BudgetError as error:
+            print(f"budgets: {error}", file=sys.stderr)
+            return 2
+    if args.unit:
+        args.out.mkdir(parents=True, exist_ok=True)
     for design, work, block_list in args.unit:
         blocks = block_list.split()
         notes = {key: [] for key in ("constant", "unloaded", "feedthrough", "top", "short")}
         try:
-            log = run_sta(args.sta, Path(work), design, blocks, args.platform, args.variant)
+            log = run_sta(args.sta, Path(work), design, args.platform, args.variant, STA_SCRIPT,
+                          "rl_budgets", blocks=" ".join(blocks), launch=LAUNCH, crossing=CROSSING)
             instances, outputs = parse(log, blocks)
             tables, seams = budgets(instances, outputs, notes)
         except BudgetError as error:

@@ -420,7 +420,10 @@ module rl_l1_lookup
     p1_fire = p1_valid_r && !p1_hold && !p1_stall;
     do_alloc = p1_fire && p1_alloc_try;
     do_merge = p1_fire && p1_wg_load && !p1_hit && i_look_merge;
-    do_forward = p1_fire && p1_forward;
+    // A forward cannot stall and reads nothing, so only a full crossbar queue
+    // holds it. We write it without the stall terms, so that no synthesis
+    // leaves it a path from the MSHR file's answers.
+    do_forward = p1_valid_r && p1_forward && !i_xq_full;
     do_inval = do_forward || (p1_fire && p1_clear_r);
     do_retire = p1_fire && p1_replay_r && p1_rep_last_r;
   end
@@ -532,6 +535,10 @@ module rl_l1_lookup
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p1_valid_r && p1_clear_r |-> p1_fire && !p1_wg_load && !do_forward)
   else $error("rl_l1_lookup: clear pass held in P1 or sent on");
+
+  a_forward_fires :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_forward == (p1_fire && p1_forward))
+  else $error("rl_l1_lookup: forward decided apart from the P1 decision");
 
   a_clear_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
