@@ -171,7 +171,10 @@ def split_pin(name):
 
 
 def number(text):
-    value = float(text)
+    try:
+        value = float(text)
+    except ValueError:
+        raise BudgetError(f"not a number: {text!r}") from None
     return value if math.isfinite(value) else None
 
 
@@ -322,7 +325,7 @@ def through_paths(log):
             if slack is None:
                 raise BudgetError(f"{log}: no slack on {fields[1]} -> {fields[2]}")
             paths.append((fields[1], fields[2], slack))
-        elif fields[0] == "@end" and len(fields) == 2 and count is None:
+        elif fields[0] == "@end" and len(fields) == 2 and fields[1].isdigit() and count is None:
             count = int(fields[1])
         else:
             raise BudgetError(f"{log}: unparsed line: {line!r}")
@@ -339,8 +342,8 @@ def check(sta, design, work, platform, variant):
     The tables come from the unit, where synthesis may have found a block
     output independent of an input and left no path between them. The block
     synthesized alone may keep such a path, and its two seams then give it
-    less than its delay, or even a negative time. Before placement every path
-    from an input to an output must have positive slack.
+    less than its delay, or even a negative time. Before placement no path
+    from an input to an output may have negative slack.
     """
     log = run_sta(sta, work, design, platform, variant, CHECK_SCRIPT, "rl_through")
     paths = through_paths(log)
