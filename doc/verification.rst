@@ -195,7 +195,9 @@ one applies. Random traces come from a behavioural system of four
 write-through L1s over one L2 that follows the ordering rules. Its legal runs
 (1,500 cycles, with and without a reset, with and without the window) must
 pass, and runs with an injected stale L1 fill, reordered line, early release
-or missing generation advance must fail.
+or missing generation advance must fail. The same run takes
+``dv/syn/test_budgets.py``, which feeds hand-made OpenSTA logs to the log
+readers, the path check and the seam tables of ``syn/budgets.py``.
 
 Top-level suite
 ---------------
