@@ -174,7 +174,7 @@ def number(text):
     try:
         value = float(text)
     except ValueError:
-        raise BudgetError(f"not a number: {text!r}") from None
+        raise BudgetError(f"unparsed number: {text!r}") from None
     return value if math.isfinite(value) else None
 
 

@@ -12,11 +12,6 @@ spec.loader.exec_module(budgets)
 
 BLOCKS = ["block_a", "block_b"]
 
-# Malformed numbers, a known failure
-MALFORMED = pytest.mark.xfail(strict=True, raises=ValueError,
-                              reason="float() of a malformed number raises ValueError, not BudgetError")
-
-
 def write(tmp_path, text):
     log = tmp_path / "sta.log"
     log.write_text(text)
@@ -47,8 +42,9 @@ def test_through_paths(tmp_path):
     ("@through i_a o_b inf\n@end 1\n", "no slack"),
     ("@through i_a o_b nan\n@end 1\n", "no slack"),
     ("@through i_a o_b 1.0\n@end 1\n@through i_c o_d 2.0\n", "unparsed"),
-    pytest.param("@through i_a o_b 12.x\n@end 1\n", "unparsed", marks=MALFORMED),
-], ids=["unparsed", "cut short", "count", "inf", "nan", "after end", "malformed slack"])
+    pytest.param("@through i_a o_b 12.x\n@end 1\n", "unparsed"),
+    pytest.param("@through i_a o_b 12.5\n@end two\n", "unparsed"),
+], ids=["unparsed", "cut short", "count", "inf", "nan", "after end", "malformed slack", "malformed count"])
 def test_through_paths_rejects(tmp_path, text, message):
     with pytest.raises(budgets.BudgetError, match=message):
         budgets.through_paths(write(tmp_path, text))
@@ -115,7 +111,7 @@ def test_budgets(tmp_path):
     (UNIT.replace("@end", "@seam u_a/o_x\n@end"), "unparsed"),
     (UNIT.replace("@end\n", ""), "cut short"),
     (UNIT.replace("@block u_b block_b\n", ""), "block_b"),
-    pytest.param(UNIT.replace("Y 1000.0", "Y 1000.x"), "unparsed", marks=MALFORMED),
+    pytest.param(UNIT.replace("Y 1000.0", "Y 1000.x"), "unparsed"),
 ], ids=["unparsed", "cut short", "missing block", "malformed arrival"])
 def test_parse_rejects(tmp_path, text, message):
     with pytest.raises(budgets.BudgetError, match=message):
