@@ -178,6 +178,7 @@ module rl_l1_lookup
   logic                                                    do_inval;
   logic                                                    do_forward;
   logic                                                    do_retire;
+  logic                                                    do_read;
 
   // P2
   logic                                                    p2_valid_r;
@@ -419,13 +420,16 @@ module rl_l1_lookup
            && ((p1_read && read_conflict) || ((p1_alloc_try || p1_forward) && i_xq_full));
     p1_fire = p1_valid_r && !p1_hold && !p1_stall;
     do_alloc = p1_fire && p1_alloc_try;
-    do_merge = p1_fire && p1_wg_load && !p1_hit && i_look_merge;
-    // A forward cannot stall and reads nothing, so only a full crossbar queue
-    // holds it. We write it without the stall terms, so that no synthesis
-    // leaves it a path from the MSHR file's answers.
+    // Only an allocation stalls. A read (hit or replay) waits only for a fill
+    // write to its sectors, a merge never waits and a forward waits only for
+    // the crossbar queue. We write each from its own terms, so that no
+    // synthesis leaves them a path from the MSHR file's answers that the
+    // unit's timing lacks.
+    do_read = p1_valid_r && p1_read && !read_conflict;
+    do_merge = p1_valid_r && p1_wg_load && !p1_hit && i_look_merge;
     do_forward = p1_valid_r && p1_forward && !i_xq_full;
     do_inval = do_forward || (p1_fire && p1_clear_r);
-    do_retire = p1_fire && p1_replay_r && p1_rep_last_r;
+    do_retire = do_read && p1_replay_r && p1_rep_last_r;
   end
 
   // Valid bits: fills set, invalidations and victims clear, flash clears all
@@ -468,12 +472,12 @@ module rl_l1_lookup
     if (!i_rst_n) begin
       p2_valid_r <= 1'b0;
     end else begin
-      p2_valid_r <= p1_fire && p1_read;
+      p2_valid_r <= do_read;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (p1_fire && p1_read) begin
+    if (do_read) begin
       p2_warp_r    <= p1_req_r.hdr.warp;
       p2_tag_r     <= p1_req_r.hdr.tag;
       p2_sectors_r <= p1_sectors;
@@ -495,7 +499,7 @@ module rl_l1_lookup
   assign o_alloc_way    = alloc_way;
   assign o_retire       = do_retire;
   assign o_retire_idx   = p1_rep_idx_r;
-  assign o_read         = p1_fire && p1_read;
+  assign o_read         = do_read;
   assign o_read_set     = p1_set;
   assign o_read_way     = read_way;
   assign o_read_sectors = p1_sectors;
@@ -536,9 +540,11 @@ module rl_l1_lookup
     p1_valid_r && p1_clear_r |-> p1_fire && !p1_wg_load && !do_forward)
   else $error("rl_l1_lookup: clear pass held in P1 or sent on");
 
-  a_forward_fires :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_forward == (p1_fire && p1_forward))
-  else $error("rl_l1_lookup: forward decided apart from the P1 decision");
+  a_decisions_fire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    do_read == (p1_fire && p1_read) && do_forward == (p1_fire && p1_forward)
+    && do_merge == (p1_fire && p1_wg_load && !p1_hit && i_look_merge))
+  else $error("rl_l1_lookup: read, merge or forward decided apart from the P1 decision");
 
   a_clear_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
