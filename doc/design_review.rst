@@ -470,7 +470,9 @@ bank pipeline note, the L1 tile note, the scope engine note, the interface
 specification and the synthesis and timing note (Seam budgets), and the RTL
 was read where the notes are silent. Rows that found no fault list the cases
 worked. C8 was traced in the RTL and then simulated on the request checker
-alone. No other case was simulated beyond the tests in the last column.
+alone. No other case was simulated beyond the tests in the last column. C16
+was found later, by a layout run, and is listed here because it is a case
+of C15's budget method.
 
 .. list-table::
    :header-rows: 1
@@ -616,6 +618,22 @@ alone. No other case was simulated beyond the tests in the last column.
      - none
      - None needed.
      - ``make pnr``, which times every block against its table
+   * - C16
+     - Found by the layout of ``rl_l1_lookup``, not in the cases of C15. The
+       tile's synthesis found ``o_forward`` independent of ``i_look_full``
+       and left no path between them, so the table put the output's boundary
+       (709.5 ps) before the input's (1,696.9 ps). The lookup synthesized
+       alone kept the path through the allocation stall, and its layout
+       (``make pnr PNR_DESIGN=rl_l1_lookup``) missed setup by 1,248.8 ps.
+     - timing
+     - The lookup writes its read, merge, forward and retire decisions
+       without the stall terms (proved equivalent with
+       ``dv/formal/equiv.py``), and ``make pnr`` fails a block whose own
+       synthesis has a path from an input to an output with negative slack
+       (``syn/budgets.py --check``).
+     - ``syn/budgets.py --check`` in ``make pnr`` (−1,254.6 ps on the former
+       lookup synthesized by the flow of ``make pnr``),
+       ``dv/syn/test_budgets.py``
 
 The five fence registers showed no fault other than C8 in the cases worked:
 every register full (the fence takes the queue and leaves it as its head), a

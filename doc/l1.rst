@@ -196,6 +196,15 @@ line. A two-beat store passes P1 twice. Only replays can pass P1 between its
 beats, and they queue nothing, so the crossbar request queue keeps the two
 beats back to back.
 
+Only an allocation stalls in P1, when the MSHR that could take the load has
+a full merge list, no MSHR or way is free, or a second MSHR would be blocked,
+and the load then parks. A hit or replay waits only for a fill write to the
+same sectors of any line, a forward only while the crossbar request queue is
+full, and a merge never. The RTL derives these four decisions from their own
+terms, so that the stall terms reach none of them in any synthesis
+(Synthesis and timing, Seam budgets). The clear pass's invalidation and the
+entries that P0 takes still follow the whole P1 decision.
+
 A new MSHR takes its way in this order: the way of an MSHR already pending on
 the line, the way that already holds some valid sectors of the line, an empty
 way of the set that no MSHR holds, and finally the pseudo-LRU way among those

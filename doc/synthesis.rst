@@ -218,9 +218,11 @@ ORFS flow on its own: floorplan with automatic macro placement, placement,
 clock tree, global and detailed routing, and the flow's final report, which
 times the block at both corners with parasitics extracted by OpenRCX. Every
 block reads the same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make
-synth``, and the SDC adds the block's seam budgets (see Seam budgets). The
-target runs outside CI, tries every block even after one has failed, and
-fails at the end if any block failed its flow or its figures. No GDS is
+synth``, and the SDC adds the block's seam budgets (see Seam budgets). After
+synthesis every path from an input of the block to an output must fit
+between its budgets before the layout starts (see Seam budgets). The target
+runs outside CI, tries every block even after one has failed, and fails at
+the end if any block failed its flow, that check or its figures. No GDS is
 written.
 
 .. list-table::
@@ -578,8 +580,8 @@ then stretch the whole unit by one factor until the seam with the least slack
    b = (a + 75) * 3125 / (3125 - s_least)
 
 One factor for the whole unit keeps every path consistent. A block gets at
-least its synthesized delays between its budgets, also on a path that passes
-through it, and a block that passes a path on from one seam to the next gets
+least its delays in the unit's synthesis between its budgets, also on a path
+that passes through it, and a block that passes a path on from one seam to the next gets
 a crossing of its own as well. The driver thus gets at least its arrival plus
 275 ps and the receiver its synthesized delay plus 75 ps. For example,
 ``rl_l2_pipe_decide`` gets 2,086.0 ps from ``i_p4[239]`` (input delay
@@ -609,15 +611,36 @@ A few seams are special.
    * - ``rl_l1``
      - 4,999
      - 5,096
-     - 204.1
-     - 1.070
-     - 401.5 and 2,514.8
+     - 208.9
+     - 1.072
+     - 401.9 and 2,537.8
    * - ``rl_l2_bank``
      - 9,814
      - 12,678
      - 204.3
      - 1.070
      - 400.1 and 2,696.1
+
+The tables come from the unit's synthesis, and a block synthesized alone
+can differ from its part of the unit. When the unit's synthesis finds that a
+block output does not depend on an input, it leaves no path between them,
+and the two boundary times need not leave room for one. The block alone may
+keep that path, and its budgets then give it less than its delay. This
+happened in ``rl_l1_lookup``, whose forward decision was written through
+the allocation stall. The former tile tables of ``make budgets`` gave
+``o_forward`` a boundary of 709.5 ps and ``i_look_full`` one of 1,696.9 ps,
+the lookup alone kept a path between them, and ``make pnr
+PNR_DESIGN=rl_l1_lookup`` missed setup by 1,248.8 ps on it. The lookup now
+writes its read, merge, forward and retire decisions without the stall
+terms (L1 tile note, Request path), and ``make pnr`` checks each block for
+such paths before its layout. After the block's synthesis it runs
+``syn/budgets.py --check``, which times that netlist with the block's SDC
+and table and fails the block when a path from an input to an output has
+negative slack. On the former lookup the check gives −1,254.6 ps. It also
+fails when the synthesized SDC does not hold the block's present table, as
+it can in a work folder synthesized before ``make budgets`` last changed
+the table. The worst path through every block at the present sources is
+given with the layout runs.
 
 The layout runs below check every block against its table. The tables hold the bits
 of the ``RL_LAYOUT`` sizes and must be generated again after a change to the

@@ -195,9 +195,13 @@ one applies. Random traces come from a behavioural system of four
 write-through L1s over one L2 that follows the ordering rules. Its legal runs
 (1,500 cycles, with and without a reset, with and without the window) must
 pass, and runs with an injected stale L1 fill, reordered line, early release
-or missing generation advance must fail. The same run takes
-``dv/syn/test_budgets.py``, which feeds hand-made OpenSTA logs to the log
-readers, the path check and the seam tables of ``syn/budgets.py``.
+or missing generation advance must fail.
+
+``make test-model`` also runs ``dv/syn/test_budgets.py``, which feeds
+hand-made OpenSTA logs, budget tables and SDC lines to ``syn/budgets.py``. It
+checks the seam tables, the path check of ``make pnr`` and the comparison of
+a table with the synthesized SDC, and that every malformed or cut-short input
+fails.
 
 Top-level suite
 ---------------
@@ -1028,7 +1032,10 @@ output and register paired by name (``equiv_make``, ``equiv_simple``). No
 target runs it. It was run by hand when logic moved into ``rl_l1_xreq``,
 ``rl_l1_data`` and ``rl_l2_pipe_stage`` (Synthesis and timing, Blocks), and
 proved ``rl_l1_core`` at the product sizes and ``rl_l2_bank`` at the
-``RL_LAYOUT`` sizes unchanged.
+``RL_LAYOUT`` sizes unchanged. It was run again when the read, merge,
+forward and retire decisions of ``rl_l1_lookup`` left out the stall terms
+(Synthesis and timing, Seam budgets), and proved the module at the product
+sizes equal to its form before that change.
 
 Planted faults
 --------------

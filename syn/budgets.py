@@ -4,6 +4,7 @@
 import argparse
 import math
 import os
+import re
 import subprocess
 import sys
 from pathlib import Path
@@ -253,8 +254,9 @@ def budgets(instances, outputs, notes):
 
     The seam's point is the driver's arrival plus half the crossing. The unit
     is then stretched by one factor until the seam with the least slack fills
-    the cycle, so that every block keeps at least its delays between its input
-    and output budgets, also on a path that passes through it.
+    the cycle, so that every block keeps at least its delays in the unit's
+    synthesis between its input and output budgets, also on a path that
+    passes through it.
     """
     tables = {block: {"inputs": {}, "outputs": {}, "constants": set()} for block in instances.values()}
     seams = []
@@ -336,7 +338,55 @@ def through_paths(log):
     return paths
 
 
-def check(sta, design, work, platform, variant):
+def read_table(path):
+    """Seam inputs and outputs of a budget table, as port bit -> boundary time."""
+    tables = {}
+    kind = None
+    for line in require(path).read_text().splitlines():
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        if kind is None and text.startswith("set rl_seam_") and text.endswith("{"):
+            kind = text.split()[1]
+            tables[kind] = {}
+        elif kind is not None and text == "}":
+            kind = None
+        elif kind in ("rl_seam_inputs", "rl_seam_outputs") and text.startswith("{"):
+            name, _, value = text[1:].partition("} ")
+            tables[kind][name] = number(value)
+        elif kind == "rl_seam_constants" and text.startswith("{") and text.endswith("}"):
+            tables[kind][text[1:-1]] = None
+        else:
+            raise BudgetError(f"{path}: unparsed line: {line!r}")
+    if set(tables) != {"rl_seam_inputs", "rl_seam_outputs", "rl_seam_constants"} or kind is not None:
+        raise BudgetError(f"{path}: cut short")
+    return tables["rl_seam_inputs"], tables["rl_seam_outputs"]
+
+
+def synthesized_delays(path):
+    """Max input and output delays of the ports in an SDC written by OpenSTA."""
+    delays = {"input": {}, "output": {}}
+    pattern = re.compile(r"set_(input|output)_delay (\S+) -clock \[get_clocks \{i_clk\}\] -max "
+                         r"-add_delay \[get_ports \{(\S+)\}\]$")
+    for line in require(path).read_text().splitlines():
+        match = pattern.match(line.strip())
+        if match:
+            delays[match.group(1)][match.group(3)] = number(match.group(2))
+    return delays["input"], delays["output"]
+
+
+def stale_ports(table, sdc):
+    """Ports of the table whose budget the synthesized SDC does not hold."""
+    inputs, outputs = read_table(table)
+    input_delays, output_delays = synthesized_delays(sdc)
+    stale = [name for name, time in inputs.items()
+             if input_delays.get(name) is None or abs(input_delays[name] - time) > 0.05]
+    stale += [name for name, time in outputs.items()
+              if output_delays.get(name) is None or abs(output_delays[name] - (PERIOD - time)) > 0.05]
+    return stale
+
+
+def check(sta, design, work, platform, variant, tables):
     """Fail when a path through the block does not fit between its budgets.
 
     The tables come from the unit, where synthesis may have found a block
@@ -345,6 +395,14 @@ def check(sta, design, work, platform, variant):
     less than its delay, or even a negative time. Before placement no path
     from an input to an output may have negative slack.
     """
+    table = tables / f"{design}.tcl"
+    if table.exists():
+        sdc = work.resolve() / "results" / platform / design / variant / "1_synth.sdc"
+        stale = stale_ports(table, sdc)
+        if stale:
+            print(f"budgets: {sdc} lacks the budgets of {table} on {len(stale)} ports "
+                  f"(for example {stale[0]}), synthesize the block again", file=sys.stderr)
+            return 1
     log = run_sta(sta, work, design, platform, variant, CHECK_SCRIPT, "rl_through")
     paths = through_paths(log)
     failing = sorted((path for path in paths if path[2] < 0), key=lambda path: path[2])
@@ -393,8 +451,11 @@ def main():
                         help="unit, ORFS WORK_HOME of its synthesis, and its blocks separated by spaces")
     parser.add_argument("--out", type=Path, help="folder of the budget tables")
     parser.add_argument("--check", nargs=2, action="append", default=[], metavar=("DESIGN", "WORK"),
-                        help="block and ORFS WORK_HOME of its synthesis alone: check its paths "
-                             "from an input to an output against its budget table")
+                        help="block and ORFS WORK_HOME of its synthesis alone: check that the "
+                             "synthesized SDC holds the block's table and that every path from an "
+                             "input to an output fits its budgets")
+    parser.add_argument("--tables", type=Path, default=Path(__file__).resolve().parent / "budgets",
+                        help="folder of the budget tables that --check compares with")
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--variant", default="base")
     parser.add_argument("--sta", default="sta", help="OpenSTA executable")
@@ -410,8 +471,8 @@ def main():
     status = 0
     for design, work in args.check:
         try:
-            status |= check(args.sta, design, Path(work), args.platform, args.variant)
-        except BudgetError as error:
+            status |= check(args.sta, design, Path(work), args.platform, args.variant, args.tables)
+        except (BudgetError, OSError) as error:
             print(f"budgets: {error}", file=sys.stderr)
             return 2
     if args.unit:
@@ -424,7 +485,7 @@ def main():
                           "rl_budgets", blocks=" ".join(blocks), launch=LAUNCH, crossing=CROSSING)
             instances, outputs = parse(log, blocks)
             tables, seams = budgets(instances, outputs, notes)
-        except BudgetError as error:
+        except (BudgetError, OSError) as error:
             print(f"budgets: {error}", file=sys.stderr)
             return 2
         for block, table in tables.items():

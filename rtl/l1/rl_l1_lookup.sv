@@ -421,10 +421,10 @@ module rl_l1_lookup
     p1_fire = p1_valid_r && !p1_hold && !p1_stall;
     do_alloc = p1_fire && p1_alloc_try;
     // Only an allocation stalls. A read (hit or replay) waits only for a fill
-    // write to its sectors, a merge never waits and a forward waits only for
-    // the crossbar queue. We write each from its own terms, so that no
-    // synthesis leaves them a path from the MSHR file's answers that the
-    // unit's timing lacks.
+    // write to the same sectors of any line, a merge never waits and a
+    // forward waits only for the crossbar queue. We write each from its own
+    // terms, so that no synthesis leaves them a path from the stall terms
+    // that the unit's timing lacks.
     do_read = p1_valid_r && p1_read && !read_conflict;
     do_merge = p1_valid_r && p1_wg_load && !p1_hit && i_look_merge;
     do_forward = p1_valid_r && p1_forward && !i_xq_full;
@@ -543,8 +543,9 @@ module rl_l1_lookup
   a_decisions_fire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     do_read == (p1_fire && p1_read) && do_forward == (p1_fire && p1_forward)
-    && do_merge == (p1_fire && p1_wg_load && !p1_hit && i_look_merge))
-  else $error("rl_l1_lookup: read, merge or forward decided apart from the P1 decision");
+    && do_merge == (p1_fire && p1_wg_load && !p1_hit && i_look_merge)
+    && do_retire == (p1_fire && p1_replay_r && p1_rep_last_r))
+  else $error("rl_l1_lookup: read, merge, forward or retire decided apart from the P1 decision");
 
   a_clear_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
