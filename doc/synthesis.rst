@@ -963,7 +963,7 @@ RTL has not changed since. No unit has a failing endpoint.
      - Macros
      - Worst setup slack (ps)
    * - ``rl_l1``
-     - 158,444
+     - 158,269
      - 28
      - +559.1
    * - ``rl_xbar``

@@ -95,6 +95,14 @@ else
   export CORE_UTILIZATION ?= 40
 endif
 
+# rl_l1_lookup ended 1.1 ps short of hold at BC on the write data of its tag
+# macro, whose clock pin the tree reaches 22 ps after the flops that drive it,
+# because routing moved the path after the repair. Its hold repair aims 10 ps
+# past zero. The sign-off check stays at zero.
+ifeq ($(DESIGN_NAME),rl_l1_lookup)
+  export HOLD_SLACK_MARGIN = 10
+endif
+
 # The reset is timed from the floorplan on, set by make pnr (see the SDC)
 export RL_RESET_TIMED ?= 0
 

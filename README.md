@@ -211,7 +211,7 @@ from the same suite, where its test is a listed known failure.
 | SymbiYosys proofs and covers | every one passes | 28 of 28 pass: 14 unbounded proofs, 4 bounded (depths 13, 24, 32 and 64), 10 covers (longest `scope_fair`, 308 s) | `make formal` |
 | Planted faults | each caught, at most two waived | 38 rows: 35 caught, 1 waived, 2 proved equivalent | `make mutants` |
 | `bash .ci/run` on a clean clone, `JOBS=4` on eight cores beside four to six layouts | half an hour aimed at | 23.8 minutes, every step passing | `.ci/run` (`make ci`) |
-| `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 158,444, 28, +559 ps (scope engine, no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
+| `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 158,269, 28, +559 ps (scope engine, no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
 | `rl_l2_bank` synthesized alone | 3.125 ns clock | 223,410, 39, +555 ps (MSHR table, no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
 | `rl_mem_mux` synthesized alone | 3.125 ns clock | 3,260, 0, +1,032 ps | `make synth SYN_DESIGN=rl_mem_mux` |
