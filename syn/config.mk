@@ -67,9 +67,12 @@ else ifeq ($(DESIGN_NAME),rl_l1_data)
   export DIE_AREA  = 0 0 130 210
   export CORE_AREA = 1 1 129 209
   export MACRO_PLACEMENT_TCL = $(RL_ROOT)/syn/rl_l1_data_macros.tcl
-  # Its 88 cells drive 1,024 macro data pins straight from the fill stage's
+  # Its few cells drive 1,024 macro data pins straight from the fill stage's
   # seam, whose hold repair needs a buffer or two a pin
   export RL_MAX_BUFFER_PERCENT = 100
+  # Those pins ended 1.3 ps short of hold at BC after routing, so the repair
+  # aims 10 ps past zero. The sign-off check stays at zero.
+  export HOLD_SLACK_MARGIN = 10
 # rl_l2_pipe_stage failed global routing at 40 %, where its eleven tag array
 # macros sat in two rows 3 um from the top and bottom edges and the 3,735
 # ports could not get past the top left macro. Its macros are placed by hand
