@@ -106,6 +106,14 @@ ifeq ($(DESIGN_NAME),rl_l1_lookup)
   export HOLD_SLACK_MARGIN = 10
 endif
 
+# rl_l2_mshr ended 4.8 ps short of setup at WC on its path from the lookup
+# address through the MSHR table's compare to o_lookup_mshr_hit, a path
+# through two seams, so its timing repairs aim 30 ps past zero. The sign-off
+# check stays at zero.
+ifeq ($(DESIGN_NAME),rl_l2_mshr)
+  export SETUP_SLACK_MARGIN = 30
+endif
+
 # The reset is timed from the floorplan on, set by make pnr (see the SDC)
 export RL_RESET_TIMED ?= 0
 
