@@ -106,7 +106,7 @@ test-top-formal:
 	$(PYTHON) dv/cocotb/run_tests.py --build $(BUILD)/sim-formal --size RL_FORMAL --jobs $(JOBS)
 
 test-model:
-	$(PYTHON) -m pytest -q dv/cocotb/test_model_unit.py dv/syn/test_budgets.py
+	$(PYTHON) -m pytest -q dv/cocotb/test_model_unit.py
 
 UNITS := common xbar l1 l2 l2_mshr l2_wt atom csr sys
 

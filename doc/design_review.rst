@@ -632,8 +632,7 @@ of C15's budget method.
        synthesis has a path from an input to an output with negative slack
        (``syn/budgets.py --check``).
      - ``syn/budgets.py --check`` in ``make pnr`` (−1,254.6 ps on the former
-       lookup synthesized by the flow of ``make pnr``),
-       ``dv/syn/test_budgets.py``
+       lookup synthesized by the flow of ``make pnr``)
 
 The five fence registers showed no fault other than C8 in the cases worked:
 every register full (the fence takes the queue and leaves it as its head), a

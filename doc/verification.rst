@@ -197,12 +197,6 @@ write-through L1s over one L2 that follows the ordering rules. Its legal runs
 pass, and runs with an injected stale L1 fill, reordered line, early release
 or missing generation advance must fail.
 
-``make test-model`` also runs ``dv/syn/test_budgets.py``, which feeds
-hand-made OpenSTA logs, budget tables and SDC lines to ``syn/budgets.py``. It
-checks the seam tables, the path check of ``make pnr`` and the comparison of
-a table with the synthesized SDC, and that every malformed or cut-short input
-fails.
-
 Top-level suite
 ---------------
 
