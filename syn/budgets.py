@@ -19,10 +19,8 @@ IO_SHARE = 0.30
 LAUNCH = 200.0
 CROSSING = 150.0
 
-# Every output bit of every block instance, with the flat net behind it:
-# leaf driver and its arrival, leaf loads and their slack, the input bits of
-# blocks and the top-level ports on it
-STA_SCRIPT = r"""
+# Synthesized netlist and its SDC at the slow corner
+STA_READ = r"""
 suppress_msg 1212
 source {vars}
 foreach lib $env(WC_LIB_FILES) {{
@@ -31,6 +29,12 @@ foreach lib $env(WC_LIB_FILES) {{
 read_verilog {netlist}
 link_design {design}
 read_sdc {sdc}
+"""
+
+# Every output bit of every block instance, with the flat net behind it:
+# leaf driver and its arrival, leaf loads and their slack, the input bits of
+# blocks and the top-level ports on it
+STA_SCRIPT = STA_READ + r"""
 
 set blocks {{{blocks}}}
 set instances {{}}
@@ -138,15 +142,7 @@ puts "@end"
 # Every path from an input of a block to one of its outputs, in the block
 # synthesized alone with its own SDC (and so its budget table): the worst of
 # each output, with its input
-CHECK_SCRIPT = r"""
-suppress_msg 1212
-source {vars}
-foreach lib $env(WC_LIB_FILES) {{
-  read_liberty $lib
-}}
-read_verilog {netlist}
-link_design {design}
-read_sdc {sdc}
+CHECK_SCRIPT = STA_READ + r"""
 set ends [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -path_delay max \
             -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint]
 foreach end $ends {{
