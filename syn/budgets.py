@@ -411,7 +411,7 @@ def check(sta, design, work, platform, variant, tables):
     for source, sink, slack in failing[:10]:
         print(f"  {source} -> {sink}: {slack:.1f} ps")
     if failing:
-        print(f"budgets: {design} has {len(failing)} outputs whose paths from an input miss their "
+        print(f"budgets: {design}: paths from an input to {len(failing)} of its outputs miss their "
               f"budgets before placement", file=sys.stderr)
         return 1
     return 0
