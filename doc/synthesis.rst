@@ -639,8 +639,89 @@ and table and fails the block when a path from an input to an output has
 negative slack. On the former lookup the check gives −1,254.6 ps. It also
 fails when the synthesized SDC does not hold the block's present table, as
 it can in a work folder synthesized before ``make budgets`` last changed
-the table. The worst path through every block at the present sources is
-given with the layout runs.
+the table.
+
+The table below gives the worst such path of every block at the present
+sources, before placement. The tile's figures are from the check in ``make
+pnr``. The bank's blocks were synthesized by the same flow step, and the
+check was run on those netlists with ``syn/budgets.py --check``, because
+most of their layouts were made before ``make pnr`` ran it. The second run
+of ``rl_l2_mshr``, made after, gave the same figure in ``make pnr``. A path
+with little slack here can still miss after layout, where its wires and
+port buffers are added (``rl_l2_pipe_front`` and the first run of
+``rl_l2_mshr`` in Layout runs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Outputs reached from an input
+     - Worst slack (ps)
+     - Worst path
+   * - ``rl_l2_wt``
+     - 1
+     - +181.2
+     - ``i_lookup_laddr[9]`` to ``o_lookup_hit``
+   * - ``rl_l2_mshr``
+     - 28
+     - +160.9
+     - ``i_lookup_laddr[4]`` to ``o_lookup_held_ways[10]``
+   * - ``rl_l2_pipe_front``
+     - 858
+     - +47.9
+     - ``i_replay_desc[58]`` to ``o_issue[12]``
+   * - ``rl_l2_pipe_decide``
+     - 299
+     - +165.4
+     - ``i_p2[109]`` to ``o_pass[150]``
+   * - ``rl_l2_pipe_replay``
+     - 89
+     - +96.2
+     - ``i_credit_two[1]`` to ``o_pick_idx[0]``
+   * - ``rl_l2_pipe_input``
+     - 2,180
+     - +63.4
+     - ``i_free_valid`` to ``o_cand[8]``
+   * - ``rl_l2_pipe_data``
+     - 1,299
+     - +102.5
+     - ``i_p5[237]`` to ``o_wt_push[286]``
+   * - ``rl_l2_pipe_stage``
+     - 12
+     - +169.3
+     - ``i_mshr_release`` to ``o_fill_done_valid``
+   * - ``rl_l1_check``
+     - 1
+     - +1,125.5
+     - ``i_rst_n`` to ``o_cu_req_ready``
+   * - ``rl_scope``
+     - 669
+     - +166.3
+     - ``i_err_rsp[515]`` to ``o_slot_rsp[515]``
+   * - ``rl_l1_lookup``
+     - 11
+     - +165.9
+     - ``i_look_full`` to ``o_clear_take``
+   * - ``rl_l1_mshr``
+     - 12
+     - +179.9
+     - ``i_look_missing[2]`` to ``o_look_merge``
+   * - ``rl_l1_fill``
+     - 1,053
+     - +189.9
+     - ``i_mshr_blocked[7]`` to ``o_wr_written[3]``
+   * - ``rl_l1_rsp``
+     - 1
+     - +192.3
+     - ``i_xrsp_hold`` to ``o_xrsp_take``
+   * - ``rl_l1_xreq``
+     - 32
+     - +165.2
+     - ``i_beat_last`` to ``o_beat_last``
+   * - ``rl_l1_data``
+     - 0
+     - none
+     - no path from an input to an output
 
 The layout runs below check every block against its table. The tables hold the bits
 of the ``RL_LAYOUT`` sizes and must be generated again after a change to the
@@ -694,14 +775,21 @@ Layout runs
 
 Every figure below is from ``make pnr PNR_DESIGN=<block>`` on the present
 sources with the seam budgets, on a machine with eight cores and 24 GiB,
-shared with up to seven other layouts and builds, with two cores each
-(``PNR_CORES=2``). Cells after synthesis are those of the block synthesized
-alone in its run, macros included, and cells in the layout add the buffers
-and resized cells of placement, clock tree and timing repair, without taps
-and fillers. Slack is the flow's own at the end of the run, with parasitics
-extracted from the routed layout, and the re-timed hold is that of Reading
-the layout reports. The run time is the wall time of the run, and the memory
-the peak of its largest step.
+shared with up to seven other layouts and builds. The blocks ran with two
+cores each (``PNR_CORES=2``), and detailed routing of ``rl_l2_pipe_input``
+and of both runs of ``rl_l2_mshr`` with three. Cells after
+synthesis are those of the block synthesized alone in its run, macros
+included, and cells in the layout add the buffers and resized cells of
+placement, clock tree and timing repair, without taps and fillers. Slack is
+the flow's own at the end of the run, with parasitics extracted from the
+routed layout, and the re-timed hold is that of Reading the layout reports.
+The run time is the wall time of the run, and the memory the peak of its
+largest step. The runs together needed more memory than the machine has, so
+their times include waits for swapped memory. The run of
+``rl_l2_pipe_input`` and the first run of ``rl_l2_mshr`` were stopped once in
+detailed routing and continued from their global routing, and
+``rl_l2_pipe_input`` was then held for 46 minutes while smaller blocks ran.
+Its time is that of the steps that made the layout, without the hold.
 
 .. list-table::
    :header-rows: 1
@@ -726,6 +814,16 @@ the peak of its largest step.
      - +60.0 / +235.3
      - +55.1 / +36.3, the same
      - 38 min, 5.5
+   * - ``rl_l2_mshr``
+     - 34,713
+     - 37,130
+     - 8
+     - 17,303.8 (42.2 %)
+     - 38,753 of 38,753
+     - 0
+     - +12.9 / +179.8
+     - +32.0 / +9.4, the same
+     - 104 min, 12.4
    * - ``rl_l2_pipe_decide``
      - 11,760
      - 12,052
@@ -746,6 +844,16 @@ the peak of its largest step.
      - +12.4 / +259.4
      - +48.1 / +34.7, the same
      - 28 min, 3.9
+   * - ``rl_l2_pipe_input``
+     - 38,017
+     - 38,952
+     - 0
+     - 12,093.6 (42.2 %)
+     - 38,951 of 38,951
+     - 0
+     - +18.0 / +210.8
+     - +77.2 / +49.0, the same
+     - 88 min, 10.8
    * - ``rl_l2_pipe_stage``
      - 5,824
      - 11,010
@@ -758,74 +866,84 @@ the peak of its largest step.
      - 33 min, 6.0
    * - ``rl_l1_check``
      - 15,826
-     - 16,006
+     - 15,998
      - 0
      - 5,243.8 (41.6 %)
-     - 16,353 of 16,353
+     - 16,349 of 16,349
      - 0
-     - +154.4 / +330.8
-     - +92.2 / +30.8, the same
-     - 30 min, 5.1
+     - +126.5 / +330.3
+     - +93.0 / +27.5, the same
+     - 31 min, 4.4
    * - ``rl_scope``
      - 13,486
-     - 16,739
+     - 16,703
      - 10
      - 11,629.0 (36.8 %)
-     - 18,397 of 18,397
+     - 18,366 of 18,366
      - 0
-     - +18.1 / +116.2
-     - +8.8 / +1.2, the same
-     - 42 min, 6.5
+     - +22.9 / +118.7
+     - +20.6 / +2.6, the same
+     - 54 min, 5.9
+   * - ``rl_l1_lookup``
+     - 16,680
+     - 16,406
+     - 2
+     - 6,622.4 (41.0 %)
+     - 17,036 of 17,036
+     - 0
+     - +25.4 / +156.4
+     - +37.9 / +9.0, the same
+     - 78 min, 5.7
    * - ``rl_l1_mshr``
      - 7,785
-     - 7,455
+     - 7,435
      - 0
-     - 2,690.2 (40.3 %)
-     - 7,402 of 7,402
+     - 2,690.2 (40.2 %)
+     - 7,381 of 7,381
      - 0
-     - +62.0 / +295.0
-     - +78.9 / +32.6, the same
-     - 23 min, 3.1
+     - +50.6 / +292.5
+     - +72.7 / +34.6, the same
+     - 31 min, 2.7
    * - ``rl_l1_fill``
      - 7,819
-     - 9,181
+     - 9,176
      - 0
-     - 4,603.8 (27.2 %)
-     - 9,677 of 9,677
+     - 4,603.8 (27.1 %)
+     - 9,679 of 9,679
      - 0
-     - +17.1 / +271.9
-     - +94.6 / +31.0, the same
-     - 26 min, 3.9
+     - +24.1 / +288.8
+     - +101.8 / +34.0, the same
+     - 36 min, 4.5
    * - ``rl_l1_rsp``
      - 24,239
-     - 25,789
+     - 25,842
      - 0
-     - 8,651.8 (43.0 %)
-     - 27,388 of 27,388
+     - 8,651.8 (43.1 %)
+     - 27,427 of 27,427
      - 0
-     - +85.6 / +250.9
-     - +37.5 / +28.3, the same
-     - 49 min, 7.8
+     - +147.8 / +297.8
+     - +37.1 / +27.1, the same
+     - 59 min, 7.4
    * - ``rl_l1_xreq``
-     - 6,536
-     - 7,456
+     - 5,804
+     - 7,458
      - 0
-     - 2,369.8 (43.9 %)
-     - 7,986 of 7,986
+     - 2,369.8 (43.7 %)
+     - 7,989 of 7,989
      - 0
-     - +50.0 / +154.9
+     - +108.2 / +161.9
      - +0.0 / +0.0, the same
-     - 19 min, 5.6
+     - 14 min, 2.5
    * - ``rl_l1_data``
-     - 88
-     - 4,773
+     - 84
+     - 5,273
      - 4
-     - 26,595.8 (43.3 %)
-     - 6,844 of 6,844
+     - 26,595.8 (43.5 %)
+     - 7,344 of 7,344
      - 0
-     - +230.5 / +254.1
-     - +20.7 / +0.2, the same
-     - 17 min, 6.3
+     - +240.7 / +266.6
+     - +46.0 / +12.0, the same
+     - 24 min, 6.0
 
 Every block in the table passes ``make pnr``: every net routed, no router
 DRC violation and no negative setup or hold slack at either corner, also
@@ -835,6 +953,29 @@ zero. ``rl_l1_data`` has its hold repair's buffer limit raised to the
 largest share, because its few cells drive the write data pins of its
 macros straight from a seam (see ``syn/config.mk``).
 
+Three blocks passed in a second run, with repair targets set in
+``syn/config.mk`` after the first run missed. In every case the sign-off
+check stays at zero slack.
+
+* ``rl_l2_mshr`` missed setup at WC by 4.8 ps in its first run (+186.4 ps at
+  BC, hold +32.0 / +9.8 ps, 37,099 cells in the layout). Its worst path runs
+  from ``i_lookup_laddr[15]`` through the MSHR table's compare to
+  ``o_lookup_mshr_hit``, which its two seams give 637 ps. The second run's
+  timing repairs aim 30 ps past zero (``SETUP_SLACK_MARGIN``).
+* ``rl_l1_lookup`` met setup in its first run (+8.0 / +156.4 ps) and missed
+  hold at BC by 1.1 ps, from a P1 address flop to the write data of its tag
+  macro, whose clock the tree reaches 22 ps after the flop's. Detailed
+  routing moved that path after the hold repair. The second run's hold
+  repair aims 10 ps past zero (``HOLD_SLACK_MARGIN``).
+* ``rl_l1_data`` missed hold at BC by 1.3 ps in its first run, from the
+  write data seam to a macro data pin, in the same way. Its second run's hold
+  repair also aims 10 ps past zero.
+
+The report step of the second ``rl_l1_lookup`` run (``syn/pnr_report.py``)
+was run again by hand on that run's reports, because the work tree that the
+run was started from had been removed and created again while it ran, and
+the step could not find the script.
+
 The other blocks have no passing layout with the seam budgets.
 
 .. list-table::
@@ -843,21 +984,12 @@ The other blocks have no passing layout with the seam budgets.
    * - Block
      - Cells after synthesis
      - Runs
-   * - ``rl_l2_mshr``
-     - 34,713
-     - Not laid out with the seam budgets. Its run was stopped in the clock tree step to leave memory to the smaller blocks, because an earlier run of it took up to 14.5 GiB and 115 minutes on six cores.
    * - ``rl_l2_pipe_front``
      - 2,574
      - Two runs routed every net with no router violation and met hold (+0.0 ps at both corners), but missed setup at WC: -1.1 ps in the first (+110.0 ps at BC, 3,453 cells in the layout, 4,659 nets) and -4.0 ps in the second, whose timing repairs aimed 30 ps past zero (``SETUP_SLACK_MARGIN``). The worst path runs from ``i_replay_desc`` through the block to ``o_issue``, a path through two seams that its budgets give about 440 ps, and the block's cells are spread thin over the die its ports need.
-   * - ``rl_l2_pipe_input``
-     - 38,017
-     - Not laid out with the seam budgets. Its run was not started, because it needs hours of detailed routing beside the others, and every earlier run, with the former budgets, was stopped in detailed routing for memory.
    * - ``rl_l2_pipe_data``
      - 33,890
-     - Not laid out with the seam budgets. Its run was stopped in global placement to leave memory to the smaller blocks. No earlier run of it finished either.
-   * - ``rl_l1_lookup``
-     - 16,568
-     - Its one run with the seam budgets routed every net with no router violation (18,426 cells in the layout, 19,067 nets) and met hold (+34.1 / +23.4 ps), but missed setup by 1,248.8 ps at WC and 1,108.1 ps at BC. The worst path runs from ``i_look_full`` through the block to ``o_forward``, and the block's budget table puts the boundary of ``o_forward`` (709.5 ps) before that of ``i_look_full`` (1,696.9 ps). The synthesized tile that ``make budgets`` times gave ``o_forward`` an early arrival. Why that path through the block is missing from the tile's timing was not traced, and the tables need a check of every path through a block between two seams.
+     - No finished layout. Its run with the seam budgets placed the block, built its clock tree and routed it globally with no overflow (51,394 cells after timing repair), but detailed routing needs about 21 GiB with two threads, nearly all of the machine. Two tries of that step were stopped, one to free memory for the others and one by the kernel's out-of-memory killer. The third ran alone: its first iteration (42 minutes) left 19,739 violations, and it was stopped halfway through the second iteration with 19,220 left, so that the netlist checks could run. No run of this block has finished.
 
 Netlist simulation
 ------------------

@@ -703,7 +703,7 @@ step unless its failure is the listed assertion within its bound.
 ==========================================  ======================  ====================
 Build                                       Lines                   Branches
 ==========================================  ======================  ====================
-Every unit suite and the top-level suite    3,527 of 3,531 (99.9%)  1,077 of 1,079 (99.8%)
+Every unit suite and the top-level suite    3,528 of 3,532 (99.9%)  1,077 of 1,079 (99.8%)
 ==========================================  ======================  ====================
 
 These figures are from the ``make coverage`` step of the run of ``bash
@@ -1149,9 +1149,9 @@ Measured times
 
 The table gives the step times of ``bash .ci/run`` on a clean clone of the
 present sources, in seconds, wall and CPU time, with an empty ``HOME``. The
-run used ``JOBS=4`` on a machine of eight cores and 24 GiB while four to six
-layouts ran beside it. Every step passed, and the whole script took 1,430 s
-(23.8 min), with ``apt-get`` and the Python packages. The first five steps
+run used ``JOBS=3`` on a machine of eight cores and 24 GiB while one layout
+ran beside it. Every step passed, and the whole script took 1,505 s
+(25.1 min), with ``apt-get`` and the Python packages. The first five steps
 run side by side, so their times overlap. A run on two cores was not made on
 these sources. On the 1.0 sources two two-core runs beside heavier load took
 63.9 and 65.0 minutes.
@@ -1159,15 +1159,15 @@ these sources. On the 1.0 sources two two-core runs beside heavier load took
 ======================  ===================
 Step                    Wall, CPU
 ======================  ===================
-Lint                    98, 74
-Elab                    73, 32
-Model self-tests        11, 5
-RL_FORMAL top level     189, 264
-Formal                  490, 868
-Planted faults          133, 549
-Coverage                787, 2,252
-Total of ``make ci``    1,410, 4,044
+Lint                    58, 72
+Elab                    52, 36
+Model self-tests        6, 5
+RL_FORMAL top level     133, 261
+Formal                  403, 772
+Planted faults          162, 666
+Coverage                925, 2,499
+Total of ``make ci``    1,490, 4,311
 ======================  ===================
 
-The longest proof was ``scope_fair`` (308 s), then ``l2_pipe_replay_progress``
-(221 s).
+The longest proof was ``l2_pipe_replay_progress`` (206 s), then
+``scope_fair`` (153 s).

@@ -14,7 +14,7 @@ failed L1 fill from overwriting a valid sector, stop the replay queue from
 passing an entry over for ever under a window hold, keep assertions from
 comparing across a reset, report release waits of any length, and give the
 layout blocks seam budgets that add up to one cycle. The sign-off is not
-complete: `make pnr` passes on eleven of the sixteen blocks of the tile and
+complete: `make pnr` passes on fourteen of the sixteen blocks of the tile and
 the bank, and the fence latency of several warps of one CU misses its target
 (see Known issues).
 
@@ -207,10 +207,10 @@ from the same suite, where its test is a listed known failure.
 | Hot-address relaxed FP32 adds from four ports to one word of a DRAM line | at least 0.9 atomics/cycle | 1.000 | `make test` (`test_target_hot_atomics`) |
 | Release fence latency, warps 0 to 11 of each CU each releasing after its own one-word stores, response ports at least 75% busy | at most 4 cycles | 4 cycles | `make test` (`test_target_fence_latency`) |
 | Fence latency, several warps of one CU releasing together, counted from the later of acceptance and the last older acknowledgment | at most 4 cycles | 5 cycles worst of 16,891 fences, 1 above 4 (known failure, held by the test to its bound of 21 cycles) | `make test` (`test_target_fence_latency_warps`) |
-| RTL line and branch coverage, unit and top-level suites, with the cover points of the verification note | at least 90% each, every cover point hit | 3,527 of 3,531 lines (99.9%), 1,077 of 1,079 branches (99.8%), 15 of 15 cover points (4 exclusions with reasons in `dv/coverage/exclusions.tsv`) | `make coverage` |
-| SymbiYosys proofs and covers | every one passes | 28 of 28 pass: 14 unbounded proofs, 4 bounded (depths 13, 24, 32 and 64), 10 covers (longest `scope_fair`, 308 s) | `make formal` |
+| RTL line and branch coverage, unit and top-level suites, with the cover points of the verification note | at least 90% each, every cover point hit | 3,528 of 3,532 lines (99.9%), 1,077 of 1,079 branches (99.8%), 15 of 15 cover points (4 exclusions with reasons in `dv/coverage/exclusions.tsv`) | `make coverage` |
+| SymbiYosys proofs and covers | every one passes | 28 of 28 pass: 14 unbounded proofs, 4 bounded (depths 13, 24, 32 and 64), 10 covers (longest `l2_pipe_replay_progress`, 206 s) | `make formal` |
 | Planted faults | each caught, at most two waived | 38 rows: 35 caught, 1 waived, 2 proved equivalent | `make mutants` |
-| `bash .ci/run` on a clean clone, `JOBS=4` on eight cores beside four to six layouts | half an hour aimed at | 23.8 minutes, every step passing | `.ci/run` (`make ci`) |
+| `bash .ci/run` on a clean clone, `JOBS=3` on eight cores beside one layout | half an hour aimed at | 25.1 minutes, every step passing | `.ci/run` (`make ci`) |
 | `rl_l1` synthesized alone: cells, macros, worst setup slack | 3.125 ns clock | 158,269, 28, +559 ps (scope engine, no failing endpoint) | `make synth SYN_DESIGN=rl_l1` |
 | `rl_l2_bank` synthesized alone | 3.125 ns clock | 223,410, 39, +555 ps (MSHR table, no failing endpoint) | `make synth SYN_DESIGN=rl_l2_bank` |
 | `rl_xbar` synthesized alone | 3.125 ns clock | 520,146, 0, +1,507 ps | `make synth SYN_DESIGN=rl_xbar` |
@@ -225,69 +225,67 @@ The tile and the bank are laid out unit by unit at the `RL_LAYOUT` sizes, as
 sixteen blocks from one `syn/config.mk` and one SDC, with the seam budgets of
 `syn/budgets`. Each row below is `make pnr PNR_DESIGN=<block>` on the present
 sources after detailed routing, with parasitics extracted from the routed
-block. The sign-off is every signal net routed, no router DRC violation and
-no negative setup or hold slack at WC and BC at 3.125 ns, hold also with the
-inputs' clock latency taken from the routed tree. Run times and peak memory
-are in Synthesis and timing, Layout runs.
+block. `rl_l2_mshr`, `rl_l1_lookup` and `rl_l1_data` passed in their second
+run, whose repairs aimed past zero (Synthesis and timing, Layout runs). The
+sign-off is every signal net routed, no router DRC violation and no negative
+setup or hold slack at WC and BC at 3.125 ns, hold also with the inputs' clock
+latency taken from the routed tree. Run times and peak memory are in Synthesis
+and timing, Layout runs.
 
 | Block | Cells (synthesis / layout) | Macros | Signal nets routed | Router DRC violations | Worst setup WC / BC (ps) | Worst hold WC / BC (ps) | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `rl_l2_wt` | 16,306 / 17,227 | 0 | 18,202 of 18,202 | 0 | +60.0 / +235.3 | +55.1 / +36.3 | pass |
-| `rl_l2_mshr` | 34,713 / – | – | – | – | – | – | miss: not laid out with the seam budgets, its run stopped in the clock tree step to leave memory to the smaller blocks (an earlier run took up to 14.5 GiB) |
+| `rl_l2_mshr` | 34,713 / 37,130 | 8 | 38,753 of 38,753 | 0 | +12.9 / +179.8 | +32.0 / +9.4 | pass |
 | `rl_l2_pipe_front` | 2,574 / 3,453 | 0 | 4,659 of 4,659 | 0 | -1.1 / +110.0 | +0.0 / +0.0 | miss: setup at WC in two runs with the seam budgets, -1.1 ps in the first (these figures) and -4.0 ps in the second, whose repairs aimed 30 ps past zero, on the path from `i_replay_desc` through the block to `o_issue` |
 | `rl_l2_pipe_decide` | 11,760 / 12,052 | 0 | 13,393 of 13,393 | 0 | +30.2 / +139.9 | +0.0 / +0.0 | pass |
 | `rl_l2_pipe_replay` | 8,884 / 8,690 | 0 | 8,719 of 8,719 | 0 | +12.4 / +259.4 | +48.1 / +34.7 | pass |
-| `rl_l2_pipe_input` | 38,017 / – | – | – | – | – | – | miss: not laid out with the seam budgets (not started), and every earlier run was stopped in detailed routing for memory |
-| `rl_l2_pipe_data` | 33,890 / – | – | – | – | – | – | miss: not laid out with the seam budgets, its run stopped in global placement to leave memory to the smaller blocks |
+| `rl_l2_pipe_input` | 38,017 / 38,952 | 0 | 38,951 of 38,951 | 0 | +18.0 / +210.8 | +77.2 / +49.0 | pass |
+| `rl_l2_pipe_data` | 33,890 / – | – | – | – | – | – | miss: no finished layout, its detailed routing needs about 21 GiB and was stopped in its second iteration with 19,220 violations left |
 | `rl_l2_pipe_stage` | 5,824 / 11,010 | 11 | 12,601 of 12,601 | 0 | +27.8 / +109.5 | +12.3 / +2.2 | pass |
-| `rl_l1_check` | 15,826 / 16,006 | 0 | 16,353 of 16,353 | 0 | +154.4 / +330.8 | +92.2 / +30.8 | pass |
-| `rl_scope` | 13,486 / 16,739 | 10 | 18,397 of 18,397 | 0 | +18.1 / +116.2 | +8.8 / +1.2 | pass |
-| `rl_l1_lookup` | 16,568 / 18,426 | 2 | 19,067 of 19,067 | 0 | -1,248.8 / -1,108.1 | +34.1 / +23.4 | miss: setup in its one run with the seam budgets, on the path from `i_look_full` through the block to `o_forward`, whose budgets put the output's boundary (709.5 ps) before the input's (1,696.9 ps) |
-| `rl_l1_mshr` | 7,785 / 7,455 | 0 | 7,402 of 7,402 | 0 | +62.0 / +295.0 | +78.9 / +32.6 | pass |
-| `rl_l1_fill` | 7,819 / 9,181 | 0 | 9,677 of 9,677 | 0 | +17.1 / +271.9 | +94.6 / +31.0 | pass |
-| `rl_l1_rsp` | 24,239 / 25,789 | 0 | 27,388 of 27,388 | 0 | +85.6 / +250.9 | +37.5 / +28.3 | pass |
-| `rl_l1_xreq` | 6,536 / 7,456 | 0 | 7,986 of 7,986 | 0 | +50.0 / +154.9 | +0.0 / +0.0 | pass |
-| `rl_l1_data` | 88 / 4,773 | 4 | 6,844 of 6,844 | 0 | +230.5 / +254.1 | +20.7 / +0.2 | pass |
+| `rl_l1_check` | 15,826 / 15,998 | 0 | 16,349 of 16,349 | 0 | +126.5 / +330.3 | +93.0 / +27.5 | pass |
+| `rl_scope` | 13,486 / 16,703 | 10 | 18,366 of 18,366 | 0 | +22.9 / +118.7 | +20.6 / +2.6 | pass |
+| `rl_l1_lookup` | 16,680 / 16,406 | 2 | 17,036 of 17,036 | 0 | +25.4 / +156.4 | +37.9 / +9.0 | pass |
+| `rl_l1_mshr` | 7,785 / 7,435 | 0 | 7,381 of 7,381 | 0 | +50.6 / +292.5 | +72.7 / +34.6 | pass |
+| `rl_l1_fill` | 7,819 / 9,176 | 0 | 9,679 of 9,679 | 0 | +24.1 / +288.8 | +101.8 / +34.0 | pass |
+| `rl_l1_rsp` | 24,239 / 25,842 | 0 | 27,427 of 27,427 | 0 | +147.8 / +297.8 | +37.1 / +27.1 | pass |
+| `rl_l1_xreq` | 5,804 / 7,458 | 0 | 7,989 of 7,989 | 0 | +108.2 / +161.9 | +0.0 / +0.0 | pass |
+| `rl_l1_data` | 84 / 5,273 | 4 | 7,344 of 7,344 | 0 | +240.7 / +266.6 | +46.0 / +12.0 | pass |
 
 ## Known issues
 
 Release sign-off:
 
-- `make pnr` passes with the seam budgets on eleven of the sixteen blocks
-  (`rl_l2_wt`, `rl_l2_pipe_decide`, `rl_l2_pipe_replay`, `rl_l2_pipe_stage`,
-  `rl_l1_check`, `rl_scope`, `rl_l1_mshr`, `rl_l1_fill`, `rl_l1_rsp`,
-  `rl_l1_xreq`, `rl_l1_data`). The other blocks
-  have no passing layout with them:
+- `make pnr` passes with the seam budgets on fourteen of the sixteen blocks.
+  The other two have no passing layout with them:
   - `rl_l2_pipe_front` routed clean and met hold in two runs but missed setup
     at WC, by 1.1 ps in the first (+110.0 ps at BC) and by 4.0 ps in the
     second, whose timing repairs aimed 30 ps past zero. Its worst path runs
     from `i_replay_desc` through the block to `o_issue`, which its seam
     budgets give about 440 ps.
-  - `rl_l2_mshr`, `rl_l2_pipe_data` and `rl_l2_pipe_input` were not laid out
-    with the seam budgets. Each needs hours of detailed routing and up to
-    14.5 GiB (`rl_l2_mshr` in an earlier run), so the runs of the first two
-    were stopped early to leave memory to the smaller blocks, and the third
-    was not started. No run of `rl_l2_pipe_data` or `rl_l2_pipe_input` has
-    finished with any budgets.
-  - `rl_l1_lookup` routed clean and met hold in its one run with the seam
-    budgets but missed setup by 1,248.8 ps at WC (1,108.1 ps at BC), on the
-    path from `i_look_full` through the block to `o_forward`. Its budget
-    table puts the boundary of `o_forward` (709.5 ps) before that of
-    `i_look_full` (1,696.9 ps), because the synthesized tile that `make
-    budgets` times gave `o_forward` an early arrival. Why that path through
-    the block is missing from the tile's timing was not traced, and the
-    tables need a check of every path through a block between two seams.
+  - `rl_l2_pipe_data` has no finished layout. Its global routing had no
+    overflow, but its detailed routing needs about 21 GiB with two threads,
+    so it cannot share the 24 GiB machine with another layout. Its one run
+    alone was stopped in the second iteration with 19,220 violations left
+    (19,739 after the first). No run of this block has finished with any
+    budgets.
+- Paths through a block from one seam to another get the time that the
+  unit's synthesis gives them plus the crossing allowances, and the layout
+  adds port buffers and wire inside the block. The through paths of
+  `rl_l2_pipe_front` and the first run of `rl_l2_mshr` missed by a few
+  picoseconds after layout although they had +47.9 ps and +160.9 ps before
+  placement (Synthesis and timing, Seam budgets).
 - The seam budgets count from the clock at each block's earliest register, so
   they hold for a tile or bank whose clock tree balances the blocks there. No
   assembled tile or bank was laid out, so that balance is not checked, and
   end-to-end paths of the tile and the bank are timed only before placement
   (`make synth SYN_DESIGN=rl_l1`, `SYN_DESIGN=rl_l2_bank`).
 - The whole top and the netlist checks (`make synth`, `make netlist`) were
-  not repeated after the repairs. The tile and the bank were synthesized
-  alone on the present sources, with no failing endpoint.
-- `bash .ci/run` took 23.8 minutes with `JOBS=4` on eight cores beside four
-  to six layouts. A run on two cores was not made on these sources, and on
-  the 1.0 sources two such runs took over an hour.
+  not repeated after the repairs, because the layouts needed the machine's
+  memory. The tile and the bank were synthesized alone on the present
+  sources, with no failing endpoint.
+- `bash .ci/run` took 25.1 minutes with `JOBS=3` on eight cores beside one
+  layout. A run on two cores was not made on these sources, and on the 1.0
+  sources two such runs took over an hour.
 
 Targets:
 
