@@ -240,7 +240,7 @@ and timing, Layout runs.
 | `rl_l2_pipe_decide` | 11,760 / 12,052 | 0 | 13,393 of 13,393 | 0 | +30.2 / +139.9 | +0.0 / +0.0 | pass |
 | `rl_l2_pipe_replay` | 8,884 / 8,690 | 0 | 8,719 of 8,719 | 0 | +12.4 / +259.4 | +48.1 / +34.7 | pass |
 | `rl_l2_pipe_input` | 38,017 / 38,952 | 0 | 38,951 of 38,951 | 0 | +18.0 / +210.8 | +77.2 / +49.0 | pass |
-| `rl_l2_pipe_data` | 33,890 / – | – | – | – | – | – | miss: no finished layout, its detailed routing needs about 21 GiB and was stopped in its second iteration with 19,220 violations left |
+| `rl_l2_pipe_data` | 33,890 / 51,394 | 5 | 55,740 of 55,740 | 0 | -186.4 / +43.8 | -15.3 / -84.6 | miss: routed clean, but setup at WC from `i_op_data` to the atomic compare register and hold at both corners fail (one run) |
 | `rl_l2_pipe_stage` | 5,824 / 11,010 | 11 | 12,601 of 12,601 | 0 | +27.8 / +109.5 | +12.3 / +2.2 | pass |
 | `rl_l1_check` | 15,826 / 15,998 | 0 | 16,349 of 16,349 | 0 | +126.5 / +330.3 | +93.0 / +27.5 | pass |
 | `rl_scope` | 13,486 / 16,703 | 10 | 18,366 of 18,366 | 0 | +22.9 / +118.7 | +20.6 / +2.6 | pass |
@@ -262,12 +262,13 @@ Release sign-off:
     second, whose timing repairs aimed 30 ps past zero. Its worst path runs
     from `i_replay_desc` through the block to `o_issue`, which its seam
     budgets give about 440 ps.
-  - `rl_l2_pipe_data` has no finished layout. Its global routing had no
-    overflow, but its detailed routing needs about 21 GiB with two threads,
-    so it cannot share the 24 GiB machine with another layout. Its one run
-    alone was stopped in the second iteration with 19,220 violations left
-    (19,739 after the first). No run of this block has finished with any
-    budgets.
+  - `rl_l2_pipe_data` has one finished layout with the seam budgets. It
+    routed every net with no router violation at the end of its
+    detailed routing (24,630 violations after its first iteration), but missed setup
+    at WC by 186.4 ps (+43.8 ps at BC), worst from `i_op_data` to the atomic
+    compare register, and hold by 15.3 ps at WC and 84.6 ps at BC. Its
+    detailed routing needs about 22 GB with two threads, so the run took the
+    machine alone for 6 h 42 min and was not repeated.
 - Paths through a block from one seam to another get the time that the
   unit's synthesis gives them plus the crossing allowances, and the layout
   adds port buffers and wire inside the block. The through paths of
