@@ -989,7 +989,7 @@ The other blocks have no passing layout with the seam budgets.
      - Two runs routed every net with no router violation and met hold (+0.0 ps at both corners), but missed setup at WC: -1.1 ps in the first (+110.0 ps at BC, 3,453 cells in the layout, 4,659 nets) and -4.0 ps in the second, whose timing repairs aimed 30 ps past zero (``SETUP_SLACK_MARGIN``). The worst path runs from ``i_replay_desc`` through the block to ``o_issue``, a path through two seams that its budgets give about 440 ps, and the block's cells are spread thin over the die its ports need.
    * - ``rl_l2_pipe_data``
      - 33,890
-     - One finished run, alone on the machine (6 h 42 min, peak 22.3 GB, nearly all of it in detailed routing with two threads). It routed all 55,740 signal nets with no router violation (51,394 cells, 5 macros, 43.9 % utilization; detailed routing went from 24,630 violations after its first iteration to none at its end) but missed timing: setup -186.4 ps at WC (+43.8 ps at BC), worst from ``i_op_data`` to the atomic compare register ``compare_r``, and hold -15.3 ps at WC and -84.6 ps at BC, the same with the routed input latency. Earlier runs of its detailed routing were stopped for memory. The block was not laid out a second time.
+     - One finished run, alone on the machine (about 6 h, of which detailed routing with two threads took about 4 h 40 min and reached the peak of 22.3 GB). It routed all 55,740 signal nets with no router violation (51,394 cells, 5 macros, 43.9 % utilization; detailed routing went from 24,630 violations after its first iteration to none at its end) but missed timing: setup -186.4 ps at WC (+43.8 ps at BC), worst from ``i_op_data`` to the atomic compare register ``compare_r``, and hold -15.3 ps at WC and -84.6 ps at BC, the same with the routed input latency. Earlier runs of its detailed routing were stopped for memory. The block was not laid out a second time.
 
 Netlist simulation
 ------------------

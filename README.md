@@ -263,12 +263,12 @@ Release sign-off:
     from `i_replay_desc` through the block to `o_issue`, which its seam
     budgets give about 440 ps.
   - `rl_l2_pipe_data` has one finished layout with the seam budgets. It
-    routed every net with no router violation at the end of its
-    detailed routing (24,630 violations after its first iteration), but missed setup
+    routed every net with no router violation at the end of its detailed
+    routing (24,630 violations after its first iteration), but missed setup
     at WC by 186.4 ps (+43.8 ps at BC), worst from `i_op_data` to the atomic
     compare register, and hold by 15.3 ps at WC and 84.6 ps at BC. Its
     detailed routing needs about 22 GB with two threads, so the run took the
-    machine alone for 6 h 42 min and was not repeated.
+    machine alone for about 6 h and was not repeated.
 - Paths through a block from one seam to another get the time that the
   unit's synthesis gives them plus the crossing allowances, and the layout
   adds port buffers and wire inside the block. The through paths of
