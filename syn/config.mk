@@ -88,6 +88,18 @@ else ifeq ($(DESIGN_NAME),rl_l2_pipe_data)
   export DIE_AREA  = 0 0 205 205
   export CORE_AREA = 1 1 204 204
   export MACRO_PLACEMENT_TCL = $(RL_ROOT)/syn/rl_l2_pipe_data_macros.tcl
+  # With the flow's clock tree options the registers in the channel between
+  # the left edge and the data columns hung on branch buffers on the far side
+  # of the columns, over 100 um away, and make pnr's clock tree report gave a
+  # setup skew of 235.7 ps from a macro to one of them at WC. The seams count
+  # from the clock at the block's earliest register, a data macro, so the
+  # skew came off the seam outputs and had to be buffered into the seam
+  # inputs for hold. The options below (leaf buffers derated to 30 % of
+  # their largest load, clustering exponent 2, one static level) were picked
+  # in trials of the clock tree step alone on the placed block, and with them
+  # make pnr's clock tree report gives a skew of 97.4 ps.
+  export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+    -sink_buffer_max_cap_derate 0.3 -clustering_exponent 2 -num_static_layers 1
 # rl_l1_fill has 2,272 ports, more than the 2,220 pin positions of the die
 # that 40 % utilization gives it (55 um a side), so it gets a die sized for
 # its ports.
