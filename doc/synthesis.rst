@@ -989,7 +989,59 @@ The other blocks have no passing layout with the seam budgets.
      - Two runs routed every net with no router violation and met hold (+0.0 ps at both corners), but missed setup at WC: -1.1 ps in the first (+110.0 ps at BC, 3,453 cells in the layout, 4,659 nets) and -4.0 ps in the second, whose timing repairs aimed 30 ps past zero (``SETUP_SLACK_MARGIN``). The worst path runs from ``i_replay_desc`` through the block to ``o_issue``, a path through two seams that its budgets give about 440 ps, and the block's cells are spread thin over the die its ports need.
    * - ``rl_l2_pipe_data``
      - 33,890
-     - One finished run, alone on the machine (about 6 h, of which detailed routing with two threads took about 4 h 40 min and reached the peak of 22.3 GB). It routed all 55,740 signal nets with no router violation (51,394 cells, 5 macros, 43.9 % utilization; detailed routing went from 24,630 violations after its first iteration to none at its end) but missed timing: setup -186.4 ps at WC (+43.8 ps at BC), worst from ``i_op_data`` to the atomic compare register ``compare_r``, and hold -15.3 ps at WC and -84.6 ps at BC, the same with the routed input latency. Earlier runs of its detailed routing were stopped for memory. The block was not laid out a second time.
+     - Two finished runs, both routed with no router violation and both
+       missing setup at WC. The first (about 6 h, alone on the machine;
+       detailed routing with two threads took about 4 h 40 min and reached
+       the peak of 22.3 GB) routed all 55,740 signal nets (51,394 cells, 5
+       macros, 43.9 % utilization; detailed routing went from 24,630
+       violations after its first iteration to none) but missed setup by
+       186.4 ps at WC (+43.8 ps at BC), worst from ``i_op_data`` to the
+       atomic compare register ``compare_r``, and hold by 15.3 ps at WC and
+       84.6 ps at BC, the same with the routed input latency. The second
+       builds the clock tree with the options of ``syn/config.mk`` (Clock
+       tree of rl_l2_pipe_data, below). It routed all 47,594 signal nets
+       (43,832 cells, 5 macros, 42.5 % utilization; 20,160 violations after
+       the first iteration of detailed routing, none after the eighth) and
+       met hold at both corners (+0.0 / +0.0 ps, the same with the routed
+       input latency of 193.0 ps), but missed setup by 145.4 ps at WC
+       (+25.5 ps at BC), worst from ``i_p5[240]`` through the block to
+       ``o_wt_push[1026]``. Its steps took about 3 h, detailed routing
+       2 h 14 min with two threads at a peak of 20.5 GiB. Its synthesis,
+       floorplan and placement come from a run with the first run's
+       settings, stopped in global routing, whose clock tree and later steps
+       were removed and made again with the new options.
+
+Clock tree of rl_l2_pipe_data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the flow's clock tree options, the registers in the channel between
+the left edge of ``rl_l2_pipe_data`` and its data columns hang on branch
+buffers on the far side of the columns, over 100 µm away. The clock tree
+report of ``make pnr`` then gives a skew of 235.7 ps at WC from a data
+macro to such a register. The seams count from the block's earliest clock
+pin, a data macro, so registered seam outputs lose the skew and seam inputs
+need hold buffers for it. The stopped run with the first run's settings
+inserted 2,610 hold buffers after its clock tree step.
+
+``syn/config.mk`` gives the block ``CTS_ARGS`` with leaf buffers derated to
+30 % of their largest load (``-sink_buffer_max_cap_derate 0.3``), clustering
+exponent 2 and one static level, picked in trials of the clock tree step
+alone on the placed block. With them the report after the clock tree step
+gives a skew of 97.4 ps, the step inserted 1,566 hold buffers, and the
+finish report gives 229.9 ps, from a register to a data macro. The derated
+load makes the tree of BUFx2 and BUFx4 buffers, and the branch that drives
+the five macros breaks the library's slew limit of 320 ps: 839 ps at the
+output of its last buffer, with two capacitance violations, in the finish
+report. ``syn/pnr_report.py`` does not check slew or capacitance, and the
+reports of the passing blocks were not read for them.
+
+The worst path of the second run does not depend on the tree: it runs from
+``i_p5`` through the decode of the P5 descriptor and the merge of the
+atomic result into the write data to ``o_wt_push``, with both ends counted
+from the same clock pin. The seam budgets give it 544 ps, and the block's
+worst path from an input to an output had +102.5 ps before placement (Seam
+budgets). The decode fans out to the 1,024 write data bits, which go to the
+four data columns and to ports on all four edges of the 205 µm die.
 
 Netlist simulation
 ------------------

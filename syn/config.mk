@@ -97,7 +97,9 @@ else ifeq ($(DESIGN_NAME),rl_l2_pipe_data)
   # inputs for hold. The options below (leaf buffers derated to 30 % of
   # their largest load, clustering exponent 2, one static level) were picked
   # in trials of the clock tree step alone on the placed block, and with them
-  # make pnr's clock tree report gives a skew of 97.4 ps.
+  # make pnr's clock tree report gives a skew of 97.4 ps after that step and
+  # its finish report 229.9 ps. They build the macros' branch from BUFx2
+  # buffers, whose slew breaks the library limit (see Known issues).
   export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
     -sink_buffer_max_cap_derate 0.3 -clustering_exponent 2 -num_static_layers 1
 # rl_l1_fill has 2,272 ports, more than the 2,220 pin positions of the die

@@ -240,7 +240,7 @@ and timing, Layout runs.
 | `rl_l2_pipe_decide` | 11,760 / 12,052 | 0 | 13,393 of 13,393 | 0 | +30.2 / +139.9 | +0.0 / +0.0 | pass |
 | `rl_l2_pipe_replay` | 8,884 / 8,690 | 0 | 8,719 of 8,719 | 0 | +12.4 / +259.4 | +48.1 / +34.7 | pass |
 | `rl_l2_pipe_input` | 38,017 / 38,952 | 0 | 38,951 of 38,951 | 0 | +18.0 / +210.8 | +77.2 / +49.0 | pass |
-| `rl_l2_pipe_data` | 33,890 / 51,394 | 5 | 55,740 of 55,740 | 0 | -186.4 / +43.8 | -15.3 / -84.6 | miss: routed clean, but setup at WC from `i_op_data` to the atomic compare register and hold at both corners fail (one run) |
+| `rl_l2_pipe_data` | 33,890 / 43,832 | 5 | 47,594 of 47,594 | 0 | -145.4 / +25.5 | +0.0 / +0.0 | miss: setup at WC in two runs with the seam budgets, -186.4 ps in the first (hold also missed) and -145.4 ps in the second (these figures), whose clock tree options keep the registers near their branch buffers; worst on the path from `i_p5` through the block to `o_wt_push` |
 | `rl_l2_pipe_stage` | 5,824 / 11,010 | 11 | 12,601 of 12,601 | 0 | +27.8 / +109.5 | +12.3 / +2.2 | pass |
 | `rl_l1_check` | 15,826 / 15,998 | 0 | 16,349 of 16,349 | 0 | +126.5 / +330.3 | +93.0 / +27.5 | pass |
 | `rl_scope` | 13,486 / 16,703 | 10 | 18,366 of 18,366 | 0 | +22.9 / +118.7 | +20.6 / +2.6 | pass |
@@ -262,19 +262,37 @@ Release sign-off:
     second, whose timing repairs aimed 30 ps past zero. Its worst path runs
     from `i_replay_desc` through the block to `o_issue`, which its seam
     budgets give about 440 ps.
-  - `rl_l2_pipe_data` has one finished layout with the seam budgets. It
-    routed every net with no router violation at the end of its detailed
-    routing (24,630 violations after its first iteration), but missed setup
-    at WC by 186.4 ps (+43.8 ps at BC), worst from `i_op_data` to the atomic
-    compare register, and hold by 15.3 ps at WC and 84.6 ps at BC. Its
-    detailed routing needs about 22 GB with two threads, so the run took the
-    machine alone for about 6 h and was not repeated.
+  - `rl_l2_pipe_data` routed clean in two runs but missed setup at WC. The
+    first missed it by 186.4 ps (+43.8 ps at BC), worst from `i_op_data` to
+    the atomic compare register, and hold by 15.3 ps at WC and 84.6 ps at
+    BC. With the flow's clock tree options the registers between the left
+    edge and the data columns hang on branch buffers across the columns. A
+    run with those settings, stopped in global routing, reports a clock skew
+    of 235.7 ps at WC after its clock tree step, from a data macro (the
+    earliest clock pin, from which the seams count) to such a register. The
+    second run builds the tree with other options (`syn/config.mk`), with a
+    skew of 97.4 ps after the clock tree step and 229.9 ps in its finish
+    report, and met hold at both corners. It missed setup by 145.4 ps at WC
+    (+25.5 ps at BC) on the path from `i_p5` through the P5 merge of the
+    atomic result to `o_wt_push`, which the seam budgets give 544 ps; the
+    block's worst such path had +102.5 ps before placement. The decode of
+    the P5 descriptor there fans out to the 1,024 write data bits, which go
+    to the macros and to ports on all four edges of the 205 µm die.
+    Registering the merge selects at P4 would take the decode off that
+    path; it was not made.
+  - The clock tree of the second `rl_l2_pipe_data` run drives the five
+    macros from BUFx2 buffers: the finish report gives a slew of 839 ps
+    against the 320 ps limit and two capacitance violations on that branch,
+    and 25 slew violations in all. `make pnr`'s sign-off does not check slew
+    or capacitance limits, and the reports of the passing blocks were not
+    read for them.
 - Paths through a block from one seam to another get the time that the
   unit's synthesis gives them plus the crossing allowances, and the layout
   adds port buffers and wire inside the block. The through paths of
   `rl_l2_pipe_front` and the first run of `rl_l2_mshr` missed by a few
   picoseconds after layout although they had +47.9 ps and +160.9 ps before
-  placement (Synthesis and timing, Seam budgets).
+  placement, and that of the second `rl_l2_pipe_data` run by 145.4 ps with
+  +102.5 ps before placement (Synthesis and timing, Seam budgets).
 - The seam budgets count from the clock at each block's earliest register, so
   they hold for a tile or bank whose clock tree balances the blocks there. No
   assembled tile or bank was laid out, so that balance is not checked, and
