@@ -989,7 +989,7 @@ The other blocks have no passing layout with the seam budgets.
      - Two runs routed every net with no router violation and met hold (+0.0 ps at both corners), but missed setup at WC: -1.1 ps in the first (+110.0 ps at BC, 3,453 cells in the layout, 4,659 nets) and -4.0 ps in the second, whose timing repairs aimed 30 ps past zero (``SETUP_SLACK_MARGIN``). The worst path runs from ``i_replay_desc`` through the block to ``o_issue``, a path through two seams that its budgets give about 440 ps, and the block's cells are spread thin over the die its ports need.
    * - ``rl_l2_pipe_data``
      - 33,890
-     - Two finished runs, both routed with no router violation and both
+     - Three finished runs, all routed with no router violation and all
        missing setup at WC. The first (about 6 h, alone on the machine;
        detailed routing with two threads took about 4 h 40 min and reached
        the peak of 22.3 GB) routed all 55,740 signal nets (51,394 cells, 5
@@ -1009,7 +1009,16 @@ The other blocks have no passing layout with the seam budgets.
        2 h 14 min with two threads at a peak of 20.5 GiB. Its synthesis,
        floorplan and placement come from a run with the first run's
        settings, stopped in global routing, whose clock tree and later steps
-       were removed and made again with the new options.
+       were removed and made again with the new options. The third took the
+       same placement and the second run's options with a BUFx24 root buffer
+       added (``-root_buf BUFx24_ASAP7_75t_R``, not in ``syn/config.mk``). It
+       routed all 49,097 signal nets (45,339 cells, 42.8 % utilization;
+       21,017 violations after the first iteration of detailed routing, none
+       after the seventh; detailed routing 2 h 10 min at a peak of 21.5 GiB)
+       and missed setup by 133.2 ps at WC (+31.1 ps at BC), worst from
+       ``i_p5[240]`` to ``o_wt_push[94]``, and hold at BC by 13.9 ps (+0.0 ps
+       at WC, the same with the routed input latency of 170.0 ps), from the
+       write data register ``col_wdata_r[0][7]`` to a data macro.
 
 Clock tree of rl_l2_pipe_data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1032,8 +1041,14 @@ finish report gives 229.9 ps, from a register to a data macro. The derated
 load makes the tree of BUFx2 and BUFx4 buffers, and the branch that drives
 the five macros breaks the library's slew limit of 320 ps: 839 ps at the
 output of its last buffer, with two capacitance violations, in the finish
-report. ``syn/pnr_report.py`` does not check slew or capacitance, and the
-reports of the passing blocks were not read for them.
+report. With a BUFx24 root buffer added (the third run) the report after
+the clock tree step gives a skew of 186.2 ps and the finish report 181.0
+ps, each between a macro and a register. Its finish report has no slew
+violation on the clock tree and no capacitance violation, but its hold
+repair after the clock tree step stopped at -38.2 ps on the enable of a
+data macro, and the block ended 13.9 ps short of hold at BC.
+``syn/pnr_report.py`` does not check slew or capacitance, and the reports
+of the passing blocks were not read for them.
 
 The worst path of the second run does not depend on the tree: it runs from
 ``i_p5`` through the decode of the P5 descriptor and the merge of the

@@ -240,7 +240,7 @@ and timing, Layout runs.
 | `rl_l2_pipe_decide` | 11,760 / 12,052 | 0 | 13,393 of 13,393 | 0 | +30.2 / +139.9 | +0.0 / +0.0 | pass |
 | `rl_l2_pipe_replay` | 8,884 / 8,690 | 0 | 8,719 of 8,719 | 0 | +12.4 / +259.4 | +48.1 / +34.7 | pass |
 | `rl_l2_pipe_input` | 38,017 / 38,952 | 0 | 38,951 of 38,951 | 0 | +18.0 / +210.8 | +77.2 / +49.0 | pass |
-| `rl_l2_pipe_data` | 33,890 / 43,832 | 5 | 47,594 of 47,594 | 0 | -145.4 / +25.5 | +0.0 / +0.0 | miss: setup at WC in two runs with the seam budgets, -186.4 ps in the first (hold also missed) and -145.4 ps in the second (these figures), whose clock tree options keep the registers near their branch buffers; worst on the path from `i_p5` through the block to `o_wt_push` |
+| `rl_l2_pipe_data` | 33,890 / 43,832 | 5 | 47,594 of 47,594 | 0 | -145.4 / +25.5 | +0.0 / +0.0 | miss: setup at WC in three runs with the seam budgets, -186.4 ps in the first (hold also missed), -145.4 ps in the second (these figures, with the clock tree options of `syn/config.mk`) and -133.2 ps in the third (hold -13.9 ps at BC); worst on the path from `i_p5` through the block to `o_wt_push` |
 | `rl_l2_pipe_stage` | 5,824 / 11,010 | 11 | 12,601 of 12,601 | 0 | +27.8 / +109.5 | +12.3 / +2.2 | pass |
 | `rl_l1_check` | 15,826 / 15,998 | 0 | 16,349 of 16,349 | 0 | +126.5 / +330.3 | +93.0 / +27.5 | pass |
 | `rl_scope` | 13,486 / 16,703 | 10 | 18,366 of 18,366 | 0 | +22.9 / +118.7 | +20.6 / +2.6 | pass |
@@ -262,7 +262,7 @@ Release sign-off:
     second, whose timing repairs aimed 30 ps past zero. Its worst path runs
     from `i_replay_desc` through the block to `o_issue`, which its seam
     budgets give about 440 ps.
-  - `rl_l2_pipe_data` routed clean in two runs but missed setup at WC. The
+  - `rl_l2_pipe_data` routed clean in three runs but missed setup at WC. The
     first missed it by 186.4 ps (+43.8 ps at BC), worst from `i_op_data` to
     the atomic compare register, and hold by 15.3 ps at WC and 84.6 ps at
     BC. With the flow's clock tree options the registers between the left
@@ -280,12 +280,17 @@ Release sign-off:
     to the macros and to ports on all four edges of the 205 µm die.
     Registering the merge selects at P4 would take the decode off that
     path; it was not made.
-  - The clock tree of the second `rl_l2_pipe_data` run drives the five
-    macros from BUFx2 buffers: the finish report gives a slew of 839 ps
-    against the 320 ps limit and two capacitance violations on that branch,
-    and 25 slew violations in all. `make pnr`'s sign-off does not check slew
-    or capacitance limits, and the reports of the passing blocks were not
-    read for them.
+  - The clock tree of the second `rl_l2_pipe_data` run, whose options are
+    those of `syn/config.mk`, drives the five macros from BUFx2 buffers: the
+    finish report gives a slew of 839 ps against the 320 ps limit and two
+    capacitance violations on that branch, and 25 slew violations in all. A
+    third run added a BUFx24 root buffer to those options (`-root_buf`, not
+    in `syn/config.mk`). Its finish report has no slew violation on the
+    clock tree, no capacitance violation and 16 slew violations on signal
+    pins, and it missed setup at WC by 133.2 ps (+31.1 ps at BC) on the same
+    path and hold at BC by 13.9 ps, from a write data register to a data
+    macro. `make pnr`'s sign-off does not check slew or capacitance limits,
+    and the reports of the passing blocks were not read for them.
 - Paths through a block from one seam to another get the time that the
   unit's synthesis gives them plus the crossing allowances, and the layout
   adds port buffers and wire inside the block. The through paths of
