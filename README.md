@@ -268,8 +268,8 @@ Release sign-off:
     BC. With the flow's clock tree options the registers between the left
     edge and the data columns hang on branch buffers across the columns. A
     run with those settings, stopped in global routing, reports a clock skew
-    of 235.7 ps at WC after its clock tree step, from a data macro (the
-    earliest clock pin, from which the seams count) to such a register. The
+    of 235.7 ps at WC after its clock tree step, from a macro to such a
+    register; the seams count from the earliest clock pin, a data macro. The
     second run builds the tree with other options (`syn/config.mk`), with a
     skew of 97.4 ps after the clock tree step and 229.9 ps in its finish
     report, and met hold at both corners. It missed setup by 145.4 ps at WC
