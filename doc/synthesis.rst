@@ -1027,9 +1027,9 @@ With the flow's clock tree options, the registers in the channel between
 the left edge of ``rl_l2_pipe_data`` and its data columns hang on branch
 buffers on the far side of the columns, over 100 µm away. The clock tree
 report of ``make pnr`` then gives a skew of 235.7 ps at WC from the
-byte-valid macro to such a register. The seams count from the block's earliest clock
-pin, a data macro, so registered seam outputs lose the skew and seam inputs
-need hold buffers for it. The stopped run with the first run's settings
+byte-valid macro to such a register. The seams count from the block's
+earliest clock pin, a data macro, so registered seam outputs lose the skew
+and seam inputs need hold buffers for it. The stopped run with the first run's settings
 inserted 2,610 hold buffers after its clock tree step.
 
 ``syn/config.mk`` gives the block ``CTS_ARGS`` with leaf buffers derated to
